@@ -1,0 +1,232 @@
+Microarchitecture
+=================
+
+Rottnest-NVMe is built from eight units around one queue context store. All units
+run on ``clk`` and share one synchronous, active-high reset ``rst``. The top level
+``rnv_top`` only wires units together, every connection by name.
+
+.. code-block:: text
+
+                 s_bar0 (host MMIO)     s_fw (firmware)
+                        |                     |
+                 +------v---------------------v------+        fw_irq
+                 |  rnv_regs: BAR0, firmware regs,   |------------------>
+                 |  doorbell queue, ctrl sequencing  |
+                 +--+-----------+-------------+------+
+                    | qop       | mailbox,    | MSI-X window
+                    v           | fw posts    v
+              +-----------+     |        +---------+
+              | rnv_qctx  |     |        | rnv_irq |--msg--+
+              | (SRAM)    |     |        +---------+       |
+              +-----------+     |             ^ irq_evt    |
+               ^ claim   ^ post |             |            |
+               | consume |      v             |            |
+       +-------------+   | +-------------+   +-------+     |
+       | rnv_sq_fetch|-->| | rnv_tracker |-->|rnv_cpl|-cq--+
+       +-------------+   | | cmd store,  |   +-------+     |
+             | AR id 0   | | tag table   |                 |
+             |           | +-------------+                 |
+             |           |    | disp  ^ done (fenced)      |
+             |           |    v       |                    v
+             |           | +-------+  +-------------+  +----------+
+             |           | |rnv_prp|  | rnv_dma_m2h |->|rnv_axi_wr|--> m_axi AW/W/B
+             |           | | pool  |  +-------------+  +----------+
+             |           | +-------+        ^ s_axis_m2h, s_media_done
+             |           |   |   | m_media_cmd
+             |           |   |   v
+             |           |   | +-------------+
+             |           |   | | rnv_dma_h2m |--> m_axis_h2m
+             |           |   | +-------------+
+             v           |   v AR id 1   | AR id 2
+           +----------------------------------+
+           |           rnv_axi_rd             |--> m_axi AR/R
+           +----------------------------------+
+
+Units
+-----
+
+=====================  ===============================  ==========================================
+unit                   modules                          memories
+=====================  ===============================  ==========================================
+Registers, doorbells   ``rnv_regs`` and its parts       none (doorbell queue, event log in flops)
+Queue context store    ``rnv_qctx``                     queue context, 256 x 64 single port
+SQ arbiter and fetch   ``rnv_sq_fetch``                 none
+Command tracker        ``rnv_tracker``                  command store 256 x 256 single port,
+                                                        tag table 128 x 64 1R1W with write mask
+PRP walker             ``rnv_prp``                      PRP list pool 256 x 64 single port
+Data mover             ``rnv_dma_h2m``, ``rnv_dma_m2h``,
+                       ``rnv_axi_rd``, ``rnv_axi_wr``   none
+Completion engine      ``rnv_cpl``                      none
+Interrupt unit         ``rnv_irq``                      MSI-X table 256 x 32 single port
+=====================  ===============================  ==========================================
+
+Shared pieces in ``rtl/common``: ``rnv_ram_sp`` and ``rnv_ram_1r1w`` (memory
+wrappers), ``rnv_fifo`` (synchronous FIFO), ``rnv_skid`` (skid buffer) and
+``rnv_rr_arb`` (round-robin arbiter).
+
+Internal interface rules
+------------------------
+
+Every internal interface uses one of three forms.
+
+* Handshake (``*_valid`` and ``*_ready``): a transfer happens in a cycle where both
+  are high. Once valid is high it stays high, with its payload unchanged, until the
+  transfer.
+* Request and response (``*_req_*`` or a plain operation port, then ``*_rsp_valid``):
+  the request is a handshake; the response is a one-cycle pulse with no
+  backpressure, which the requester must take. A client has at most one request
+  outstanding on a port, so responses need no identifier.
+* Pulse (``*_valid`` without ``*_ready``): one cycle, no backpressure; the receiver
+  takes every pulse.
+
+No output of a unit depends combinationally on an input handshake of another
+unit through more than one level of simple gating, and every valid and ready output
+is low while ``rst`` is high.
+
+``ctl_stop`` (level) stops new work during a controller reset: the tracker
+dispatches nothing, the PRP walker starts no media command or list read, H2M issues
+no new data read and finishes its open packet with filler beats flagged as errors,
+M2H issues no new write and sinks incoming beats and dones, and both AXI units hold
+new AR and AW while finishing started bursts. ``ctl_clear`` is a one-cycle pulse,
+given only while ``ctl_stop`` is high and every unit reports idle; every unit then
+returns its control state (valid bits, tags, counters, FIFOs, pending bits) to the
+value after reset. Memory contents and configuration are kept.
+
+Interfaces between units
+------------------------
+
+Queue operations (``qop``, registers to store)
+    ``qop_code`` selects one of the ``RNV_QOP_*`` operations on queue ``qop_qid``.
+    ``qop_value`` is the doorbell value, or the zero-based queue size for a create.
+    ``qop_base`` is host address bits 63:12 of the ring. ``qop_cqid`` is the CQ of a
+    new SQ; ``qop_vector`` and ``qop_ien`` belong to a new CQ. The response carries
+    one ``RNV_QRES_*`` code. For ``RNV_QOP_DEFER``, ``qop_qid`` is the SQ of the
+    deferred command.
+
+Claim (fetch to store)
+    Request ``claim_sqid`` and ``claim_count`` (1 to 4). The response gives the
+    granted count ``claim_rsp_count`` (0 to 4) and ``claim_rsp_addr``, the host
+    address of the first granted entry. The grant is the smallest of the request,
+    the entries up to the tail, the entries up to the ring end, the entries up to
+    the 4 KiB boundary, and the CQ's free slots less its in-flight count. A claim
+    on an SQ that is not valid, or is deleting, grants 0.
+
+Consume (fetch to store)
+    Advances the SQ head by ``consume_count`` entries. Issued once every beat of
+    the read has returned. The response pulse says that the head is written.
+
+Post (completion engine to store)
+    ``post_sqid`` names the SQ; the store finds its CQ. The response gives the slot
+    address, the phase tag to write, SQHD, the CQ's vector and interrupt enable.
+    ``post_deferred`` marks the post of a deferred command, which takes a slot
+    only if one is free beyond the in-flight count and otherwise returns
+    ``post_rsp_busy`` with no state changed.
+
+Store state flops
+    ``sq_ready[q]`` is high when SQ q is valid, not deleting, has entries between
+    its fetch pointer and tail, and its CQ is not credit-blocked.
+    ``sq_cqid_flat[q*6 +: 6]`` is the CQ of SQ q.
+
+Tag reservation (fetch to tracker)
+    ``rsv_avail`` (0 to 4) is the number of entries that can be reserved now, each
+    with a free tag and a dispatch-queue place, net of earlier reservations; it
+    reflects every earlier ``rsv``/``unrsv`` pulse from the next cycle on.
+    ``rsv_valid`` reserves ``rsv_count`` (at most ``rsv_avail``) before a claim;
+    ``unrsv_valid`` returns ``unrsv_count`` reservations that the claim did not grant.
+    Each entry delivered by ``fbeat`` turns one reservation into a busy tag.
+
+Fetched entries (fetch to tracker)
+    ``fbeat_valid`` pulses once per 256-bit beat: ``fbeat_half`` 0 for bytes 0-31 of
+    an entry, 1 for bytes 32-63, with the entry's ``fbeat_sqid``. ``fbeat_drop`` on
+    the second half discards the entry (a read error on either half): its tag is
+    freed and it is never dispatched. ``cons_done_valid`` pulses after the store
+    performed a consume; ``cons_done_count`` is the number of non-dropped entries of
+    that read. The tracker dispatches an entry only after the ``cons_done`` that
+    covers it, so SQHD always covers a command before it can complete.
+
+Dispatch (tracker to PRP walker)
+    Media commands (opcode 0x00, 0x01 or 0x02 from an I/O SQ) in fetch order, by
+    tag. Every other command goes to the firmware mailbox.
+
+Command store read (PRP walker or registers to tracker)
+    ``*_cmd_req_addr`` is ``{tag, half}``; the response is that 256-bit word.
+
+Tag table (PRP walker to tracker)
+    ``ttw`` writes the byte length and PRP slot of a tag; ``ttr`` reads them back.
+
+Rejection (PRP walker to tracker)
+    A completion request with ``rej_status`` for a command that failed a check or
+    whose PRP list read failed. It never reached the media.
+
+Write queue (PRP walker to H2M)
+    ``h2m_cmd_tag`` and ``h2m_cmd_len`` of a Write, pushed after its media command
+    was accepted.
+
+Chunk resolution (H2M or M2H to PRP walker)
+    A request names a tag and a 4 KiB chunk index. The response gives at most two
+    host segments, each inside one host page: ``addr0``/``len0`` and ``addr1``/
+    ``len1`` (``len1`` is 0 when there is one). ``len0 + len1`` is the chunk length
+    (4,096 except for the last chunk). ``*_res_rsp_err`` is set, and no segment
+    given, when the chunk lies past the command's length or the tag has no data.
+
+Open writes (H2M to M2H)
+    ``h2m_open[t]`` is set when H2M accepts Write t and cleared once the last beat
+    of its last chunk left on ``m_axis_h2m``. M2H holds a media done of tag t while
+    ``h2m_open[t]`` is set.
+
+Media done (M2H to tracker)
+    ``done_tag``, ``done_status`` and ``done_fence``: the value ``wr_issue_count``
+    had once every write carrying data M2H accepted before the done was issued.
+    The tracker releases the completion request when ``wr_ack_count`` has reached
+    the fence, that is when ``wr_ack_count - done_fence`` (8-bit) is below 128.
+
+Write counts (write unit)
+    ``wr_issue_count`` counts AW transactions accepted from the three sources,
+    ``wr_ack_count`` counts B responses, both modulo 256. They differ by at most 16.
+    ``wr_err_valid`` names the tag of a data write with an error response in the
+    cycle ``wr_ack_count`` advances for it. ``wr_fatal_valid`` reports an error
+    response to a CQ (``wr_fatal_msix`` low) or MSI-X write.
+
+Write sources (M2H, completion, interrupt to write unit)
+    The unit arbitrates whole transactions round robin on the single write ID;
+    the W beats of a transaction follow its AW in order. A CQ entry is one beat at
+    the 16-byte aligned slot address with ``awsize`` 5 and a 16-byte strobe in the
+    lanes of address bit 4. An MSI-X message is one beat at the message address
+    with a 4-byte strobe. An M2H burst has ``m2h_aw_len`` + 1 beats and carries its
+    tag for error routing.
+
+Read clients (fetch, PRP walker, H2M to read unit)
+    IDs 0, 1 and 2, ``arsize`` 5, INCR bursts. R beats are routed by RID; the read
+    unit drives ``m_axi_rready`` from the addressed client's ready.
+
+Completion request (tracker to completion engine)
+    Tag, SQID, CID, status (already replaced by Data Transfer Error when the tag's
+    error bit is set), DW0, ``creq_deferred`` and ``creq_fw`` (the request came from
+    a firmware post, whose result returns on ``fwpost_rsp``).
+
+Tag release (completion engine to tracker and PRP walker)
+    ``tag_free_valid`` pulses after the entry's W beat was accepted. The PRP walker
+    frees the tag's list slot on it.
+
+Interrupt events (completion engine to interrupt unit)
+    One pulse per posted entry of a CQ with interrupts enabled, after its AW was
+    accepted, with the CQ's vector.
+
+MSI-X window (registers to interrupt unit)
+    ``msix_req_index`` is the dword index of a BAR0 access in 0x2000-0x3FFF, counted
+    from 0x2000: table dwords below 0x400, PBA dwords from 0x400. The response pulse
+    carries read data; a write also gets a response.
+
+Mailbox (tracker to registers)
+    ``mbx_valid`` with ``mbx_tag`` and ``mbx_sqid`` names the oldest command waiting
+    for firmware; it holds until ``mbx_pop``.
+
+Firmware post (registers to tracker)
+    Tag, status, DW0 and the deferred flag of a firmware completion. The outcome
+    returns from the completion engine on ``fwpost_rsp_valid`` with
+    ``fwpost_rsp_busy`` set when a deferred post found its CQ full.
+
+Idle reports (to registers)
+    ``rd_idle``: no read outstanding. ``wr_idle``: no write accepted and unacknowledged
+    and no burst open. ``h2m_idle``: no packet open and no read outstanding.
+    ``m2h_idle``: no packet or burst open.
