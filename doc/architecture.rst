@@ -218,8 +218,9 @@ MSI-X window (registers to interrupt unit)
     carries read data; a write also gets a response.
 
 Mailbox (tracker to registers)
-    ``mbx_valid`` with ``mbx_tag`` and ``mbx_sqid`` names the oldest command waiting
-    for firmware; it holds until ``mbx_pop``.
+    ``mbx_valid`` with ``mbx_tag`` and ``mbx_sqid`` names one command waiting for
+    firmware, picked round robin by tag so that none starves; it holds until
+    ``mbx_pop``.
 
 Firmware post (registers to tracker)
     Tag, status, DW0 and the deferred flag of a firmware completion. The outcome

@@ -39,6 +39,7 @@ module rnv_fifo #(
             count_reg  <= {(DEPTH_LOG + 1) {1'b0}};
             live_reg   <= !rst;
         end else begin
+            live_reg <= 1'b1;
             if (push) begin
                 wr_ptr_reg <= wr_ptr_reg + 1'b1;
             end

@@ -31,13 +31,17 @@ module rnv_skid #(
         if (rst || clear) begin
             out_valid_reg  <= 1'b0;
             skid_valid_reg <= 1'b0;
-            live_reg       <= !rst;
         end else if (out_open) begin
             out_valid_reg  <= skid_valid_reg || take;
             skid_valid_reg <= 1'b0;
         end else if (take) begin
             skid_valid_reg <= 1'b1;
         end
+    end
+
+    // Open the input once out of reset
+    always @(posedge clk) begin
+        live_reg <= !rst;
     end
 
     always @(posedge clk) begin

@@ -1,0 +1,73 @@
+# Rottnest-NVMe build targets
+
+include tools/tools.mk
+
+BUILD    ?= build
+RTL_LIST := rtl/rnv.f
+TOP      := rnv_top
+JOBS     ?= $(shell nproc)
+PYTHON   ?= python3
+TEST_LISTS := dv/tests/unit_list.txt dv/tests/test_list.txt
+
+export TMPDIR := /tmp
+
+
+.PHONY: all check lint lint-verilator lint-slang test unit elab model formal coverage mutants synth pnr clean
+
+all: check
+
+# Everything CI runs, as the README's test command
+check: lint elab mutants test
+
+# Lint every shipped build
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@echo "lint: Verilator -Wall, behavioural memories"
+	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module $(TOP) -f $(RTL_LIST) syn/lint_waivers.vlt
+	@echo "lint: Verilator -Wall, memory macros"
+	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module $(TOP) -DRNV_MACROS -f $(RTL_LIST) -f dv/models/macros.f syn/lint_waivers.vlt
+	@echo "lint: Verilator clean"
+
+lint-slang:
+	@echo "lint: slang, behavioural memories"
+	slang --top $(TOP) -Weverything --error-limit 50 -f $(RTL_LIST) $(SLANG_WAIVERS)
+	@echo "lint: slang, memory macros"
+	slang --top $(TOP) -Weverything --error-limit 50 -DRNV_MACROS -f $(RTL_LIST) -f dv/models/macros.f $(SLANG_WAIVERS)
+	@echo "lint: slang clean"
+
+# Self-checking unit and top-level tests
+test:
+	SIM_TEMPLATE='$(SIM_TEMPLATE)' $(PYTHON) dv/run_tests.py --build $(BUILD)/test --jobs $(JOBS) $(TEST_LISTS)
+
+unit:
+	SIM_TEMPLATE='$(SIM_TEMPLATE)' $(PYTHON) dv/run_tests.py --build $(BUILD)/unit --jobs $(JOBS) dv/tests/unit_list.txt
+
+# Structural check: no latch, loop, undriven or multiply driven net
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(ELAB_CMD) -f $(RTL_LIST) > $(BUILD)/elab/elab.log 2>&1; status=$$?; cat $(BUILD)/elab/elab.log; \
+	if [ $$status -ne 0 ]; then echo "elab: refused (exit $$status)"; exit 1; fi; echo "elab: clean"
+
+# Protocol models, outside CI
+model:
+	$(MAKE) -C model
+
+# Proofs of the completion invariants
+formal:
+	$(MAKE) -C formal
+
+coverage:
+	$(PYTHON) dv/coverage.py --build $(BUILD)/coverage
+
+mutants:
+	SIM_TEMPLATE='$(SIM_TEMPLATE)' $(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS)
+
+synth:
+	$(MAKE) -C syn synth
+
+pnr:
+	$(MAKE) -C syn pnr
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,4 @@
+dv/models/fakeram_256x64.v
+dv/models/fakeram7_256x256.v
+dv/models/fakeram7_256x32.v
+dv/models/fakeregfile_128x64.v

@@ -1,0 +1,127 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults for the mutant table
+
+Candidate lines of each unit's RTL are shuffled with shuf under a fixed random
+source, and each drawn line gets the first operator of the fixed list that
+applies to it. Rows are appended to the table; existing rows are never changed.
+"""
+
+import argparse
+import csv
+import hashlib
+import os
+import re
+import subprocess
+import sys
+
+# Fixed operator list: name, pattern, replacement
+OPERATORS = [
+    ("eq-to-ne", r"==", "!="),
+    ("ne-to-eq", r"!=", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("lt-to-le", r"(?<![<=])<(?![<=])", "<="),
+    ("ge-to-gt", r">=", ">"),
+    ("plus-to-minus", r"(?<=\S) \+ (?=\S)", " - "),
+    ("minus-to-plus", r"(?<=\S) - (?=\S)", " + "),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("drop-not", r"!(?!=)", ""),
+    ("drop-invert", r"~(?=[\w(])", ""),
+    ("bitand-to-bitor", r"(?<![&|])&(?![&|])", "|"),
+    ("bitor-to-bitand", r"(?<![&|])\|(?![&|])", "&"),
+]
+
+CONTROL_WORDS = re.compile(r"\b(if|case|state|valid|ready|busy|full|empty|grant|stop|clear|done|pop|push|last|_en)\b|valid|ready|state")
+SKIP = re.compile(r"^\s*(//|`|module|endmodule|input|output|wire|reg|localparam|parameter|integer|genvar|\)|\(|begin|end\b|else\b|default|assign\s+\w+\s*=\s*\w+;$)")
+
+
+def candidates(path):
+    rows = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.rstrip("\n")
+            if SKIP.match(text) or not text.strip():
+                continue
+            for name, pattern, replacement in OPERATORS:
+                if re.search(pattern, text):
+                    new = re.sub(pattern, replacement, text, count=1)
+                    if new != text:
+                        kind = "control" if CONTROL_WORDS.search(text) else "data"
+                        rows.append((number, text, new, name, kind))
+                        break
+    return rows
+
+
+def shuffled(items, seed):
+    source = "/tmp/rnv_mutant_seed_%s" % seed
+    with open(source, "wb") as handle:
+        handle.write(hashlib.sha256(str(seed).encode()).digest() * 4096)
+    text = "\n".join(str(index) for index in range(len(items))) + "\n"
+    done = subprocess.run(["shuf", "--random-source=" + source], input=text,
+                          stdout=subprocess.PIPE, text=True, check=True)
+    return [items[int(word)] for word in done.stdout.split()]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default="dv/mutants/mutants.csv")
+    parser.add_argument("--units", default="dv/mutants/units.txt")
+    parser.add_argument("--seed", default="1")
+    parser.add_argument("--per-unit", type=int, default=4)
+    args = parser.parse_args()
+
+    units = []
+    with open(args.units) as handle:
+        for line in handle:
+            words = line.split("#", 1)[0].split()
+            if words:
+                units.append((words[0], words[1], words[2:]))
+
+    existing = []
+    if os.path.exists(args.table):
+        with open(args.table) as handle:
+            existing = list(csv.DictReader(handle))
+    taken = {(row["file"], row["line"]) for row in existing}
+    next_id = len(existing) + 1
+
+    new_rows = []
+    for unit, test, files in units:
+        pool = []
+        for path in files:
+            pool += [(path,) + row for row in candidates(path)]
+        pool = [row for row in pool if (row[0], str(row[1])) not in taken]
+        if not pool:
+            continue
+        order = shuffled(pool, f"{args.seed}-{unit}")
+        controls = [row for row in order if row[5] == "control"]
+        datas = [row for row in order if row[5] == "data"]
+        picks = []
+        while len(picks) < args.per_unit and (controls or datas):
+            source = controls if (len(picks) % 2 == 0 and controls) or not datas else datas
+            picks.append(source.pop(0))
+        for path, number, old, new, operator, kind in picks:
+            new_rows.append({
+                "id": f"M{next_id:02d}",
+                "unit": unit,
+                "file": path,
+                "line": str(number),
+                "kind": kind,
+                "operator": operator,
+                "old": old.strip(),
+                "new": new.strip(),
+                "test": test,
+            })
+            next_id += 1
+
+    fields = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
+    with open(args.table, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=fields)
+        writer.writeheader()
+        writer.writerows(existing + new_rows)
+    print(f"draw_mutants: {len(new_rows)} rows added, {len(existing) + len(new_rows)} in the table")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

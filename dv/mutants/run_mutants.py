@@ -1,0 +1,108 @@
+#!/usr/bin/env python3
+"""Mutant runner
+
+Applies each row of the mutant table to a copy of the RTL and runs the row's
+test against it. A row is killed when its test fails, its cycle watchdog
+included. A build error or a wall-clock time-out is not a kill.
+"""
+
+import argparse
+import csv
+import os
+import shutil
+import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
+import run_tests  # noqa: E402
+
+
+def read_list(path):
+    names = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                text = line.split("#", 1)[0].strip()
+                if text:
+                    name, _, reason = text.partition(" ")
+                    names[name] = reason.strip()
+    return names
+
+
+def make_copy(root, work, row):
+    if os.path.exists(work):
+        shutil.rmtree(work)
+    os.makedirs(work)
+    shutil.copytree(os.path.join(root, "rtl"), os.path.join(work, "rtl"))
+    for name in ("dv", "syn"):
+        os.symlink(os.path.join(root, name), os.path.join(work, name))
+    path = os.path.join(work, row["file"])
+    with open(path) as handle:
+        lines = handle.readlines()
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return "line gone"
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+    return ""
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default="dv/mutants/mutants.csv")
+    parser.add_argument("--enabled", default="dv/mutants/enabled_units.txt")
+    parser.add_argument("--waivers", default="dv/mutants/waivers.txt")
+    parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    args = parser.parse_args()
+
+    template = os.environ.get("SIM_TEMPLATE", "")
+    if not template:
+        sys.exit("run_mutants: SIM_TEMPLATE is not set, so no mutant can run")
+    root = os.getcwd()
+    tests = {row["name"]: row for row in run_tests.read_rows(
+        ["dv/tests/unit_list.txt", "dv/tests/test_list.txt"])}
+    enabled = read_list(args.enabled)
+    waived = read_list(args.waivers)
+    if len(waived) > 2:
+        sys.exit("run_mutants: at most two survivors may be waived")
+    with open(args.table) as handle:
+        rows = [row for row in csv.DictReader(handle) if row["unit"] in enabled]
+    if not rows:
+        sys.exit("run_mutants: no unit is enabled, so no mutant ran")
+
+    print(f"run_mutants: {len(rows)} mutants of units {', '.join(sorted(enabled))}", flush=True)
+    killed = survived = broken = 0
+    for row in rows:
+        work = os.path.abspath(os.path.join(args.build, row["id"]))
+        problem = make_copy(root, work, row)
+        if problem:
+            print(f"{row['id']}  {row['file']}:{row['line']}  {problem}", flush=True)
+            broken += 1
+            continue
+        test = dict(tests[row["test"]])
+        test["name"] = row["id"] + "_" + test["name"]
+        os.chdir(work)
+        result = run_tests.run_row(test, template, os.path.join(work, "log"), args.timeout)
+        os.chdir(root)
+        _, ok, reason, _, _, seconds, log_path = result
+        if ok:
+            verdict = "WAIVED" if row["id"] in waived else "SURVIVED"
+            survived += row["id"] not in waived
+        elif "wall-clock" in open(log_path).read() or "exit code -1" in reason:
+            verdict = "TIMEOUT (no kill)"
+            broken += 1
+        else:
+            verdict = "killed"
+            killed += 1
+        print(f"{row['id']}  {row['unit']:9s} {row['test']:24s} {verdict:18s} {reason}  {seconds:5.1f} s",
+              flush=True)
+
+    print(f"run_mutants: {killed} killed, {survived} survived, {broken} without a verdict")
+    return 0 if survived == 0 and broken == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
