@@ -1,0 +1,18 @@
+# Commands of the team's simulator, synthesis, router and equivalence tools.
+# The project Makefile includes this file and uses only the variables below.
+
+# Simulator: {filelist} {top} {seed} {plusargs} {build} are filled in by dv/run_tests.py
+SIM_TEMPLATE ?= poppy sim -f {filelist} --top {top} --seed {seed} --cache {build}/cache {plusargs}
+SIM_RANDOM_INIT ?= --two-state=random:{seed} --two-state-module rnv_top
+SIM_NETLIST_FLAGS ?= -nospecify
+
+# Structural check of the whole design
+ELAB_CMD ?= gatesyn lint --top rnv_top --rules chip --no-latches --portable
+
+# Synthesis, timing and flop count
+SYNTH_TOOL ?= gatesyn
+SYNTH_SCRIPT ?= tools/synth.tcl
+
+# Place and route under the stock flow, and equivalence
+PNR_EXE ?= /usr/local/bin/laypnr
+EQUIV_TOOL ?= eqcheck
