@@ -1,0 +1,12 @@
++incdir+rtl/include
+rtl/common/rnv_fifo.v
+rtl/common/rnv_rr_arb.v
+rtl/common/rnv_ram_sp.v
+rtl/common/rnv_ram_1r1w.v
+rtl/rnv_tracker_find.v
+rtl/rnv_tracker_tags.v
+rtl/rnv_tracker_disp.v
+rtl/rnv_tracker_creq.v
+rtl/rnv_tracker.v
+dv/checkers/rnv_tracker_checker.sv
+dv/unit/tracker/tb_tracker.sv

@@ -1,0 +1,1271 @@
+// Command tracker unit testbench
+`include "rnv_defs.vh"
+
+class tracker_entry;
+    int          seq;
+    bit [5:0]    sqid;
+    bit [15:0]   cid;
+    bit [511:0]  data;
+    bit          media;
+    bit          drop;
+    bit          err;
+    int          pulses_due;
+    bit          source_set;
+    bit          from_done;
+    bit          exp_fw;
+    bit [14:0]   src_status;
+    bit [31:0]   exp_dw0;
+    bit          exp_deferred;
+    bit          completed;
+    longint      fence_target;
+    longint      fence_total;
+    longint      accept_edge;
+    longint      fence_edge;
+    int          waited;
+endclass
+
+module tb_tracker;
+
+    localparam NUM_TAGS   = `RNV_NUM_TAGS;
+    localparam TAG_W      = `RNV_TAG_W;
+    localparam MAX_EDGES  = 400000;
+    localparam XFER_ERR   = `RNV_ST_DATA_XFER_ERR;
+
+    // Clock and reset
+    reg clk = 1'b0;
+    reg rst;
+    always #1 clk = ~clk;
+
+    // Unit inputs
+    reg                         ctl_clear;
+    reg                         ctl_stop;
+    reg                         rsv_valid;
+    reg  [2:0]                  rsv_count;
+    reg                         unrsv_valid;
+    reg  [2:0]                  unrsv_count;
+    reg                         fbeat_valid;
+    reg  [`RNV_QID_W-1:0]       fbeat_sqid;
+    reg                         fbeat_half;
+    reg  [`RNV_DATA_W-1:0]      fbeat_data;
+    reg                         fbeat_drop;
+    reg                         cons_done_valid;
+    reg  [2:0]                  cons_done_count;
+    reg                         disp_ready;
+    reg                         prp_cmd_req_valid;
+    reg  [TAG_W:0]              prp_cmd_req_addr;
+    reg                         ttw_valid;
+    reg  [TAG_W-1:0]            ttw_tag;
+    reg  [`RNV_LEN_W-1:0]       ttw_len;
+    reg  [`RNV_SLOT_W-1:0]      ttw_slot;
+    reg                         ttw_slot_valid;
+    reg                         ttr_req_valid;
+    reg  [TAG_W-1:0]            ttr_req_tag;
+    reg                         rej_valid;
+    reg  [TAG_W-1:0]            rej_tag;
+    reg  [`RNV_STATUS_W-1:0]    rej_status;
+    reg                         mbx_pop;
+    reg                         fw_cmd_req_valid;
+    reg  [TAG_W:0]              fw_cmd_req_addr;
+    reg                         fwpost_valid;
+    reg  [TAG_W-1:0]            fwpost_tag;
+    reg  [`RNV_STATUS_W-1:0]    fwpost_status;
+    reg  [31:0]                 fwpost_dw0;
+    reg                         fwpost_deferred;
+    reg                         done_valid;
+    reg  [TAG_W-1:0]            done_tag;
+    reg  [`RNV_STATUS_W-1:0]    done_status;
+    reg  [`RNV_WR_CNT_W-1:0]    done_fence;
+    reg  [`RNV_WR_CNT_W-1:0]    wr_ack_count;
+    reg                         wr_err_valid;
+    reg  [TAG_W-1:0]            wr_err_tag;
+    reg                         h2m_err_valid;
+    reg  [TAG_W-1:0]            h2m_err_tag;
+    reg                         ftl_err_valid;
+    reg  [TAG_W-1:0]            ftl_err_tag;
+    reg                         creq_ready;
+    reg                         tag_free_valid;
+    reg  [TAG_W-1:0]            tag_free_tag;
+
+    // Unit outputs
+    wire [2:0]                  rsv_avail;
+    wire                        disp_valid;
+    wire [TAG_W-1:0]            disp_tag;
+    wire                        prp_cmd_req_ready;
+    wire                        prp_cmd_rsp_valid;
+    wire [`RNV_DATA_W-1:0]      prp_cmd_rsp_data;
+    wire                        ttw_ready;
+    wire                        ttr_req_ready;
+    wire                        ttr_rsp_valid;
+    wire [`RNV_LEN_W-1:0]       ttr_rsp_len;
+    wire [`RNV_SLOT_W-1:0]      ttr_rsp_slot;
+    wire                        ttr_rsp_slot_valid;
+    wire                        rej_ready;
+    wire                        mbx_valid;
+    wire [TAG_W-1:0]            mbx_tag;
+    wire [`RNV_QID_W-1:0]       mbx_sqid;
+    wire                        fw_cmd_req_ready;
+    wire                        fw_cmd_rsp_valid;
+    wire [`RNV_DATA_W-1:0]      fw_cmd_rsp_data;
+    wire                        fwpost_ready;
+    wire                        done_ready;
+    wire                        creq_valid;
+    wire [TAG_W-1:0]            creq_tag;
+    wire [`RNV_QID_W-1:0]       creq_sqid;
+    wire [`RNV_CID_W-1:0]       creq_cid;
+    wire [`RNV_STATUS_W-1:0]    creq_status;
+    wire [31:0]                 creq_dw0;
+    wire                        creq_deferred;
+    wire                        creq_fw;
+    wire [`RNV_BUSY_CNT_W-1:0]  busy_tags;
+
+    rnv_tracker dut (
+        .clk                (clk),
+        .rst                (rst),
+        .ctl_clear          (ctl_clear),
+        .ctl_stop           (ctl_stop),
+        .rsv_avail          (rsv_avail),
+        .rsv_valid          (rsv_valid),
+        .rsv_count          (rsv_count),
+        .unrsv_valid        (unrsv_valid),
+        .unrsv_count        (unrsv_count),
+        .fbeat_valid        (fbeat_valid),
+        .fbeat_sqid         (fbeat_sqid),
+        .fbeat_half         (fbeat_half),
+        .fbeat_data         (fbeat_data),
+        .fbeat_drop         (fbeat_drop),
+        .cons_done_valid    (cons_done_valid),
+        .cons_done_count    (cons_done_count),
+        .disp_valid         (disp_valid),
+        .disp_ready         (disp_ready),
+        .disp_tag           (disp_tag),
+        .prp_cmd_req_valid  (prp_cmd_req_valid),
+        .prp_cmd_req_ready  (prp_cmd_req_ready),
+        .prp_cmd_req_addr   (prp_cmd_req_addr),
+        .prp_cmd_rsp_valid  (prp_cmd_rsp_valid),
+        .prp_cmd_rsp_data   (prp_cmd_rsp_data),
+        .ttw_valid          (ttw_valid),
+        .ttw_ready          (ttw_ready),
+        .ttw_tag            (ttw_tag),
+        .ttw_len            (ttw_len),
+        .ttw_slot           (ttw_slot),
+        .ttw_slot_valid     (ttw_slot_valid),
+        .ttr_req_valid      (ttr_req_valid),
+        .ttr_req_ready      (ttr_req_ready),
+        .ttr_req_tag        (ttr_req_tag),
+        .ttr_rsp_valid      (ttr_rsp_valid),
+        .ttr_rsp_len        (ttr_rsp_len),
+        .ttr_rsp_slot       (ttr_rsp_slot),
+        .ttr_rsp_slot_valid (ttr_rsp_slot_valid),
+        .rej_valid          (rej_valid),
+        .rej_ready          (rej_ready),
+        .rej_tag            (rej_tag),
+        .rej_status         (rej_status),
+        .mbx_valid          (mbx_valid),
+        .mbx_tag            (mbx_tag),
+        .mbx_sqid           (mbx_sqid),
+        .mbx_pop            (mbx_pop),
+        .fw_cmd_req_valid   (fw_cmd_req_valid),
+        .fw_cmd_req_ready   (fw_cmd_req_ready),
+        .fw_cmd_req_addr    (fw_cmd_req_addr),
+        .fw_cmd_rsp_valid   (fw_cmd_rsp_valid),
+        .fw_cmd_rsp_data    (fw_cmd_rsp_data),
+        .fwpost_valid       (fwpost_valid),
+        .fwpost_ready       (fwpost_ready),
+        .fwpost_tag         (fwpost_tag),
+        .fwpost_status      (fwpost_status),
+        .fwpost_dw0         (fwpost_dw0),
+        .fwpost_deferred    (fwpost_deferred),
+        .done_valid         (done_valid),
+        .done_ready         (done_ready),
+        .done_tag           (done_tag),
+        .done_status        (done_status),
+        .done_fence         (done_fence),
+        .wr_ack_count       (wr_ack_count),
+        .wr_err_valid       (wr_err_valid),
+        .wr_err_tag         (wr_err_tag),
+        .h2m_err_valid      (h2m_err_valid),
+        .h2m_err_tag        (h2m_err_tag),
+        .ftl_err_valid      (ftl_err_valid),
+        .ftl_err_tag        (ftl_err_tag),
+        .creq_valid         (creq_valid),
+        .creq_ready         (creq_ready),
+        .creq_tag           (creq_tag),
+        .creq_sqid          (creq_sqid),
+        .creq_cid           (creq_cid),
+        .creq_status        (creq_status),
+        .creq_dw0           (creq_dw0),
+        .creq_deferred      (creq_deferred),
+        .creq_fw            (creq_fw),
+        .tag_free_valid     (tag_free_valid),
+        .tag_free_tag       (tag_free_tag),
+        .busy_tags          (busy_tags)
+    );
+
+    // Scoreboard state
+    tracker_entry tag_map [NUM_TAGS];
+    tracker_entry media_wait [$];
+    tracker_entry mbx_wait [$];
+    tracker_entry media_work [$];
+    tracker_entry done_wait [$];
+    tracker_entry post_wait [$];
+    int           post_due [$];
+    int           prp_work [$];
+    int           read_count [$];
+    int           read_sqid [$];
+    int           cons_count [$];
+    longint       cons_due [$];
+    int           free_tag_q [$];
+    longint       free_due [$];
+    int           write_tag_q [$];
+    bit           write_err_q [$];
+    int           ack_tag_q [$];
+    bit           ack_err_q [$];
+    longint       ack_due_q [$];
+    int           h2m_pulse_q [$];
+    int           ftl_pulse_q [$];
+
+    longint edge_count;
+    int     passed;
+    int     failed;
+    int     seq_next;
+    int     released_seq;
+    int     cid_next;
+    int     reads_open;
+    int     model_busy;
+    int     model_held;
+    int     completed_total;
+    int     expected_total;
+    int     mbx_shown;
+    longint issued_total;
+    longint acked_total;
+    int     worst_latency;
+    int     last_latency;
+    int     fw_budget;
+    int     peak_busy;
+    int     fence_full_cycles;
+    int     dq_stall_cycles;
+    int     last_served;
+    int     served_log [$];
+
+    // Process activity, for quiescing
+    bit reserve_busy;
+    bit prp_busy;
+    bit done_busy;
+    bit fw_busy;
+    bit post_busy;
+    bit toggle_run;
+    bit toggle_busy;
+
+    // Traffic knobs
+    bit fetch_run;
+    bit prp_run;
+    bit fw_run;
+    int entries_left;
+    int drop_pct;
+    int reject_pct;
+    int media_pct;
+    int admin_pct;
+    int error_pct;
+    int ready_pct;
+    int ack_latency_max;
+    int writes_max;
+    int background_pct;
+
+    // Count one check
+    task automatic check(input bit ok, input string what);
+        if (ok) begin
+            passed++;
+        end else begin
+            failed++;
+            $error("check failed at edge %0d: %s", edge_count, what);
+        end
+    endtask
+
+    function automatic bit chance(input int pct);
+        return ($urandom_range(0, 99) < pct);
+    endfunction
+
+    // Make a new command with a unique CID
+    function automatic tracker_entry make_entry(input bit [5:0] sqid);
+        tracker_entry en = new();
+        bit [7:0] opcode;
+        for (int w = 0; w < 16; w++) begin
+            en.data[w*32+:32] = $urandom();
+        end
+        if (sqid != 0 && chance(media_pct)) begin
+            opcode = $urandom_range(0, 2);
+        end else begin
+            opcode = 8'h03 + $urandom_range(0, 8'hfb);
+            if (chance(30)) begin
+                opcode = $urandom_range(0, 2);
+            end
+        end
+        en.sqid         = sqid;
+        en.cid          = cid_next[15:0];
+        cid_next++;
+        en.data[7:0]    = opcode;
+        en.data[31:16]  = en.cid;
+        en.media        = (sqid != 0) && (opcode <= 8'h02);
+        en.drop         = chance(drop_pct);
+        en.seq          = -1;
+        en.fence_edge   = -1;
+        return en;
+    endfunction
+
+    // Clear every model queue
+    task automatic clear_model();
+        for (int t = 0; t < NUM_TAGS; t++) begin
+            tag_map[t] = null;
+        end
+        media_wait.delete();
+        mbx_wait.delete();
+        media_work.delete();
+        done_wait.delete();
+        post_wait.delete();
+        post_due.delete();
+        prp_work.delete();
+        read_count.delete();
+        read_sqid.delete();
+        cons_count.delete();
+        cons_due.delete();
+        free_tag_q.delete();
+        free_due.delete();
+        h2m_pulse_q.delete();
+        ftl_pulse_q.delete();
+        seq_next     = 0;
+        released_seq = 0;
+        reads_open   = 0;
+        model_busy   = 0;
+        model_held   = 0;
+    endtask
+
+    task automatic idle_inputs();
+        ctl_clear         <= 1'b0;
+        ctl_stop          <= 1'b0;
+        rsv_valid         <= 1'b0;
+        rsv_count         <= 3'd0;
+        unrsv_valid       <= 1'b0;
+        unrsv_count       <= 3'd0;
+        fbeat_valid       <= 1'b0;
+        fbeat_sqid        <= '0;
+        fbeat_half        <= 1'b0;
+        fbeat_data        <= '0;
+        fbeat_drop        <= 1'b0;
+        cons_done_valid   <= 1'b0;
+        cons_done_count   <= 3'd0;
+        disp_ready        <= 1'b0;
+        prp_cmd_req_valid <= 1'b0;
+        prp_cmd_req_addr  <= '0;
+        ttw_valid         <= 1'b0;
+        ttw_tag           <= '0;
+        ttw_len           <= '0;
+        ttw_slot          <= '0;
+        ttw_slot_valid    <= 1'b0;
+        ttr_req_valid     <= 1'b0;
+        ttr_req_tag       <= '0;
+        rej_valid         <= 1'b0;
+        rej_tag           <= '0;
+        rej_status        <= '0;
+        mbx_pop           <= 1'b0;
+        fw_cmd_req_valid  <= 1'b0;
+        fw_cmd_req_addr   <= '0;
+        fwpost_valid      <= 1'b0;
+        fwpost_tag        <= '0;
+        fwpost_status     <= '0;
+        fwpost_dw0        <= '0;
+        fwpost_deferred   <= 1'b0;
+        done_valid        <= 1'b0;
+        done_tag          <= '0;
+        done_status       <= '0;
+        done_fence        <= '0;
+        wr_err_valid      <= 1'b0;
+        wr_err_tag        <= '0;
+        h2m_err_valid     <= 1'b0;
+        h2m_err_tag       <= '0;
+        ftl_err_valid     <= 1'b0;
+        ftl_err_tag       <= '0;
+        creq_ready        <= 1'b0;
+        tag_free_valid    <= 1'b0;
+        tag_free_tag      <= '0;
+    endtask
+
+    // Fetch: reserve, claim, return unused reservations
+    task automatic reserve_loop();
+        int n;
+        int r;
+        int g;
+        bit [5:0] sqid;
+        forever begin
+            @(posedge clk);
+            if (fetch_run && entries_left > 0 && reads_open < 4 && rsv_avail != 0) begin
+                n = $urandom_range(1, 4);
+                if (n > entries_left) begin
+                    n = entries_left;
+                end
+                r = (n < rsv_avail) ? n : rsv_avail;
+                sqid = chance(admin_pct) ? 6'd0 : 6'($urandom_range(1, 8));
+                reserve_busy = 1'b1;
+                rsv_valid <= 1'b1;
+                rsv_count <= 3'(r);
+                @(posedge clk);
+                rsv_valid <= 1'b0;
+                repeat ($urandom_range(0, 3)) @(posedge clk);
+                g = chance(20) ? $urandom_range(0, r) : r;
+                if (g < r) begin
+                    unrsv_valid <= 1'b1;
+                    unrsv_count <= 3'(r - g);
+                    @(posedge clk);
+                    unrsv_valid <= 1'b0;
+                end
+                if (g > 0) begin
+                    entries_left -= g;
+                    reads_open++;
+                    read_count.push_back(g);
+                    read_sqid.push_back(sqid);
+                end
+                reserve_busy = 1'b0;
+            end
+        end
+    endtask
+
+    // Fetch: deliver beats in order, then schedule the consume
+    task automatic beat_loop();
+        tracker_entry en;
+        int count;
+        int kept;
+        bit gap;
+        bit [5:0] sqid;
+        forever begin
+            @(posedge clk);
+            if (read_count.size() != 0) begin
+                count = read_count.pop_front();
+                sqid  = read_sqid.pop_front();
+                kept  = 0;
+                repeat ($urandom_range(0, 4)) @(posedge clk);
+                for (int e = 0; e < count; e++) begin
+                    en = make_entry(sqid);
+                    fbeat_valid <= 1'b1;
+                    fbeat_half  <= 1'b0;
+                    fbeat_sqid  <= sqid;
+                    fbeat_data  <= en.data[255:0];
+                    fbeat_drop  <= 1'b0;
+                    @(posedge clk);
+                    if (chance(25)) begin
+                        fbeat_valid <= 1'b0;
+                        repeat ($urandom_range(1, 2)) @(posedge clk);
+                    end
+                    fbeat_valid <= 1'b1;
+                    fbeat_half  <= 1'b1;
+                    fbeat_data  <= en.data[511:256];
+                    fbeat_drop  <= en.drop;
+                    @(posedge clk);
+                    gap = chance(25);
+                    if (gap || e == count - 1) begin
+                        fbeat_valid <= 1'b0;
+                    end
+                    if (!en.drop) begin
+                        en.seq = seq_next++;
+                        kept++;
+                        expected_total++;
+                        if (en.media) begin
+                            media_wait.push_back(en);
+                        end else begin
+                            mbx_wait.push_back(en);
+                        end
+                    end
+                    if (gap) begin
+                        @(posedge clk);
+                    end
+                end
+                cons_count.push_back(kept);
+                cons_due.push_back(edge_count + $urandom_range(2, 12));
+                reads_open--;
+            end
+        end
+    endtask
+
+    // Fetch: consume done pulses in read order
+    task automatic cons_loop();
+        forever begin
+            @(posedge clk);
+            if (cons_due.size() != 0 && cons_due[0] <= edge_count) begin
+                void'(cons_due.pop_front());
+                cons_done_valid <= 1'b1;
+                cons_done_count <= 3'(cons_count[0]);
+                released_seq += cons_count.pop_front();
+            end else begin
+                cons_done_valid <= 1'b0;
+            end
+        end
+    endtask
+
+    // Read one command store word for the PRP walker
+    task automatic prp_store_read(input int tag, input bit half, output bit [255:0] word);
+        int guard;
+        prp_cmd_req_valid <= 1'b1;
+        prp_cmd_req_addr  <= {7'(tag), half};
+        @(posedge clk);
+        while (!prp_cmd_req_ready) @(posedge clk);
+        prp_cmd_req_valid <= 1'b0;
+        guard = 0;
+        @(posedge clk);
+        while (!prp_cmd_rsp_valid && guard < 50) begin
+            guard++;
+            @(posedge clk);
+        end
+        check(prp_cmd_rsp_valid, "PRP store read answered");
+        word = prp_cmd_rsp_data;
+    endtask
+
+    // PRP walker: read the command, write and read back the table, then reject or issue
+    task automatic prp_loop();
+        int tag;
+        tracker_entry en;
+        bit [255:0] word;
+        bit [17:0] len;
+        bit [2:0] slot;
+        bit slot_valid;
+        bit together;
+        bit ttw_due;
+        bit ttr_due;
+        int guard;
+        forever begin
+            @(posedge clk);
+            if (prp_work.size() != 0) begin
+                tag = prp_work.pop_front();
+                en  = tag_map[tag];
+                prp_busy = 1'b1;
+                prp_store_read(tag, 1'b0, word);
+                check(word == en.data[255:0], "dispatched command, first half");
+                prp_store_read(tag, 1'b1, word);
+                check(word == en.data[511:256], "dispatched command, second half");
+                len        = $urandom();
+                slot       = $urandom();
+                slot_valid = $urandom();
+                together   = chance(40);
+                ttw_valid      <= 1'b1;
+                ttw_tag        <= 7'(tag);
+                ttw_len        <= len;
+                ttw_slot       <= slot;
+                ttw_slot_valid <= slot_valid;
+                if (together) begin
+                    ttr_req_valid <= 1'b1;
+                    ttr_req_tag   <= 7'(tag);
+                end
+                ttw_due = 1'b1;
+                ttr_due = together;
+                @(posedge clk);
+                while (ttw_due || ttr_due) begin
+                    if (ttw_due && ttw_ready) begin
+                        ttw_valid <= 1'b0;
+                        ttw_due = 1'b0;
+                    end
+                    if (ttr_due && ttr_req_ready) begin
+                        ttr_req_valid <= 1'b0;
+                        ttr_due = 1'b0;
+                    end
+                    if (ttw_due || ttr_due) begin
+                        @(posedge clk);
+                    end
+                end
+                if (!together) begin
+                    ttr_req_valid <= 1'b1;
+                    ttr_req_tag   <= 7'(tag);
+                    @(posedge clk);
+                    while (!ttr_req_ready) @(posedge clk);
+                    ttr_req_valid <= 1'b0;
+                end
+                guard = 0;
+                @(posedge clk);
+                while (!ttr_rsp_valid && guard < 50) begin
+                    guard++;
+                    @(posedge clk);
+                end
+                check(ttr_rsp_valid, "table read answered");
+                check(ttr_rsp_len == len && ttr_rsp_slot == slot
+                      && ttr_rsp_slot_valid == slot_valid, "table read returns the PRP fields");
+                if (chance(reject_pct)) begin
+                    if (chance(error_pct)) begin
+                        en.err = 1'b1;
+                        en.pulses_due++;
+                        h2m_pulse_q.push_back(tag);
+                        while (en.pulses_due != 0) @(posedge clk);
+                    end
+                    en.src_status = 15'($urandom_range(1, 16'h7fff));
+                    rej_valid  <= 1'b1;
+                    rej_tag    <= 7'(tag);
+                    rej_status <= en.src_status;
+                    @(posedge clk);
+                    while (!rej_ready) @(posedge clk);
+                    rej_valid     <= 1'b0;
+                    en.exp_fw     = 1'b0;
+                    en.exp_dw0    = 32'd0;
+                    en.source_set = 1'b1;
+                    // A late table write meets the completion read of the same tag
+                    if (chance(30)) begin
+                        repeat ($urandom_range(0, 2)) @(posedge clk);
+                        ttw_valid      <= 1'b1;
+                        ttw_tag        <= 7'(tag);
+                        ttw_len        <= $urandom();
+                        ttw_slot       <= $urandom();
+                        ttw_slot_valid <= $urandom();
+                        @(posedge clk);
+                        while (!ttw_ready) @(posedge clk);
+                        ttw_valid <= 1'b0;
+                    end
+                end else begin
+                    media_work.push_back(en);
+                end
+                prp_busy = 1'b0;
+            end
+        end
+    endtask
+
+    // Write unit: issue writes in order, acknowledge after a delay
+    task automatic write_loop();
+        bit err_now;
+        forever begin
+            @(posedge clk);
+            err_now = 1'b0;
+            if (prp_run && chance(background_pct)) begin
+                write_tag_q.push_back(-1);
+                write_err_q.push_back(1'b0);
+            end
+            if (write_tag_q.size() != 0 && (issued_total - acked_total) < 16 && chance(60)) begin
+                ack_tag_q.push_back(write_tag_q.pop_front());
+                ack_err_q.push_back(write_err_q.pop_front());
+                ack_due_q.push_back(edge_count + $urandom_range(1, ack_latency_max));
+                issued_total++;
+            end
+            if (ack_due_q.size() != 0 && ack_due_q[0] <= edge_count) begin
+                void'(ack_due_q.pop_front());
+                acked_total  <= acked_total + 1;
+                wr_ack_count <= 8'(acked_total + 1);
+                if (ack_err_q.pop_front() && ack_tag_q[0] >= 0) begin
+                    err_now    = 1'b1;
+                    wr_err_tag <= 7'(ack_tag_q[0]);
+                end
+                void'(ack_tag_q.pop_front());
+            end
+            wr_err_valid <= err_now;
+        end
+    endtask
+
+    // Media side: data writes, stream errors, then a fenced done
+    task automatic media_loop();
+        tracker_entry en;
+        int pick;
+        int writes;
+        bit werr;
+        forever begin
+            @(posedge clk);
+            if (media_work.size() != 0 && chance(40)) begin
+                pick = $urandom_range(0, media_work.size() - 1);
+                en   = media_work[pick];
+                media_work.delete(pick);
+                writes = $urandom_range(0, writes_max);
+                for (int w = 0; w < writes; w++) begin
+                    werr = chance(error_pct / 2);
+                    write_tag_q.push_back(tag_of(en));
+                    write_err_q.push_back(werr);
+                    if (werr) begin
+                        en.err = 1'b1;
+                    end
+                end
+                if (chance(error_pct / 2)) begin
+                    en.err = 1'b1;
+                    en.pulses_due++;
+                    h2m_pulse_q.push_back(tag_of(en));
+                end
+                if (chance(error_pct / 2)) begin
+                    en.err = 1'b1;
+                    en.pulses_due++;
+                    ftl_pulse_q.push_back(tag_of(en));
+                end
+                en.fence_target = issued_total + write_tag_q.size();
+                en.src_status   = chance(80) ? 15'd0 : 15'($urandom_range(1, 16'h7fff));
+                done_wait.push_back(en);
+            end
+        end
+    endtask
+
+    // Find the tag bound to an entry
+    function automatic int tag_of(input tracker_entry en);
+        for (int t = 0; t < NUM_TAGS; t++) begin
+            if (tag_map[t] == en) begin
+                return t;
+            end
+        end
+        return -1;
+    endfunction
+
+    // Error pulses, one per port and cycle
+    task automatic pulse_loop();
+        tracker_entry en;
+        forever begin
+            @(posedge clk);
+            h2m_err_valid <= (h2m_pulse_q.size() != 0);
+            ftl_err_valid <= (ftl_pulse_q.size() != 0);
+            if (h2m_pulse_q.size() != 0) begin
+                h2m_err_tag   <= 7'(h2m_pulse_q[0]);
+                en = tag_map[h2m_pulse_q.pop_front()];
+                en.pulses_due--;
+            end
+            if (ftl_pulse_q.size() != 0) begin
+                ftl_err_tag   <= 7'(ftl_pulse_q[0]);
+                en = tag_map[ftl_pulse_q.pop_front()];
+                en.pulses_due--;
+            end
+        end
+    endtask
+
+    // M2H done: present once the command's writes are issued
+    task automatic done_loop();
+        tracker_entry en;
+        forever begin
+            @(posedge clk);
+            if (done_wait.size() != 0 && issued_total >= done_wait[0].fence_target
+                && done_wait[0].pulses_due == 0) begin
+                en = done_wait.pop_front();
+                done_busy = 1'b1;
+                en.fence_total = issued_total;
+                done_valid  <= 1'b1;
+                done_tag    <= 7'(tag_of(en));
+                done_status <= en.src_status;
+                done_fence  <= 8'(issued_total);
+                @(posedge clk);
+                while (!done_ready) @(posedge clk);
+                done_valid     <= 1'b0;
+                en.accept_edge = edge_count;
+                en.from_done   = 1'b1;
+                en.exp_fw      = 1'b0;
+                en.exp_dw0     = 32'd0;
+                en.source_set  = 1'b1;
+                done_busy      = 1'b0;
+            end
+        end
+    endtask
+
+    // Read one command store word for firmware
+    task automatic fw_store_read(input int tag, input bit half, output bit [255:0] word);
+        int guard;
+        fw_cmd_req_valid <= 1'b1;
+        fw_cmd_req_addr  <= {7'(tag), half};
+        @(posedge clk);
+        while (!fw_cmd_req_ready) @(posedge clk);
+        fw_cmd_req_valid <= 1'b0;
+        guard = 0;
+        @(posedge clk);
+        while (!fw_cmd_rsp_valid && guard < 50) begin
+            guard++;
+            @(posedge clk);
+        end
+        check(fw_cmd_rsp_valid, "firmware store read answered");
+        word = fw_cmd_rsp_data;
+    endtask
+
+    // Firmware: take the mailbox, read the command, pop
+    task automatic fw_loop();
+        int tag;
+        int sqid;
+        int found;
+        bit [255:0] low;
+        bit [255:0] high;
+        tracker_entry en;
+        forever begin
+            @(posedge clk);
+            if (fw_run && fw_budget != 0 && mbx_valid && chance(50)) begin
+                if (fw_budget > 0) begin
+                    fw_budget--;
+                end
+                tag  = mbx_tag;
+                served_log.push_back(tag);
+                last_served = tag;
+                sqid = mbx_sqid;
+                fw_busy = 1'b1;
+                fw_store_read(tag, 1'b0, low);
+                fw_store_read(tag, 1'b1, high);
+                found = -1;
+                for (int i = 0; i < mbx_wait.size(); i++) begin
+                    if (mbx_wait[i].cid == low[31:16]) begin
+                        found = i;
+                    end
+                end
+                check(found >= 0, "mailbox names an expected firmware command");
+                if (found >= 0) begin
+                    en = mbx_wait[found];
+                    mbx_wait.delete(found);
+                    check({high, low} == en.data, "mailbox command words");
+                    check(sqid == en.sqid, "mailbox SQID");
+                    check(en.seq < released_seq, "mailbox command was consumed first");
+                    check(tag_map[tag] == null, "mailbox tag not already in use");
+                    tag_map[tag] = en;
+                    post_wait.push_back(en);
+                    post_due.push_back(int'(edge_count) + $urandom_range(1, 60));
+                    // Each presentation ages every command still waiting
+                    for (int i = 0; i < mbx_wait.size(); i++) begin
+                        if (mbx_wait[i].seq < released_seq) begin
+                            mbx_wait[i].waited++;
+                            check(mbx_wait[i].waited <= 2 * NUM_TAGS, "mailbox command not starved");
+                        end
+                    end
+                end
+                mbx_shown++;
+                mbx_pop <= 1'b1;
+                @(posedge clk);
+                mbx_pop <= 1'b0;
+                @(posedge clk);
+                fw_busy = 1'b0;
+            end
+        end
+    endtask
+
+    // Firmware: post completions in random order
+    task automatic post_loop();
+        tracker_entry en;
+        int pick;
+        forever begin
+            @(posedge clk);
+            if (fw_run && post_wait.size() != 0) begin
+                pick = $urandom_range(0, post_wait.size() - 1);
+                if (post_due[pick] <= edge_count) begin
+                    en = post_wait[pick];
+                    post_busy = 1'b1;
+                    post_wait.delete(pick);
+                    post_due.delete(pick);
+                    en.src_status   = chance(70) ? 15'd0 : 15'($urandom_range(1, 16'h7fff));
+                    en.exp_dw0      = $urandom();
+                    en.exp_deferred = chance(20);
+                    fwpost_valid    <= 1'b1;
+                    fwpost_tag      <= 7'(tag_of(en));
+                    fwpost_status   <= en.src_status;
+                    fwpost_dw0      <= en.exp_dw0;
+                    fwpost_deferred <= en.exp_deferred;
+                    @(posedge clk);
+                    while (!fwpost_ready) @(posedge clk);
+                    fwpost_valid  <= 1'b0;
+                    en.exp_fw     = 1'b1;
+                    en.source_set = 1'b1;
+                    post_busy     = 1'b0;
+                end
+            end
+        end
+    endtask
+
+    // Completion engine: random ready, free the tag later
+    task automatic free_loop();
+        forever begin
+            @(posedge clk);
+            creq_ready     <= chance(ready_pct);
+            disp_ready     <= prp_run && chance(ready_pct);
+            if (free_due.size() != 0 && free_due[0] <= edge_count) begin
+                void'(free_due.pop_front());
+                tag_free_valid <= 1'b1;
+                tag_free_tag   <= 7'(free_tag_q[0]);
+                tag_map[free_tag_q.pop_front()] = null;
+            end else begin
+                tag_free_valid <= 1'b0;
+            end
+        end
+    endtask
+
+    // Monitor every cycle
+    bit creq_shown;
+    bit disp_shown;
+    bit stop_last;
+
+    always @(posedge clk) begin
+        tracker_entry en;
+        int limit;
+        edge_count <= edge_count + 1;
+        if (edge_count > MAX_EDGES) begin
+            $fatal(1, "watchdog: no finish after %0d cycles", MAX_EDGES);
+        end
+        if (!rst && !ctl_clear) begin
+            // Count corner cases reached
+            if (busy_tags > peak_busy) begin
+                peak_busy <= busy_tags;
+            end
+            if (done_valid && !done_ready) begin
+                fence_full_cycles <= fence_full_cycles + 1;
+            end
+            if (fetch_run && entries_left != 0 && rsv_avail == 3'd0) begin
+                dq_stall_cycles <= dq_stall_cycles + 1;
+            end
+
+            // Busy count and reservations against the model
+            check(busy_tags == 8'(model_busy), "busy tag count");
+            limit = NUM_TAGS - model_busy - model_held;
+            if (limit > 4) begin
+                limit = 4;
+            end
+            check(rsv_avail <= limit, "reservations within free tags");
+            model_busy <= model_busy + (fbeat_valid && !fbeat_half)
+                        - (fbeat_valid && fbeat_half && fbeat_drop) - tag_free_valid;
+            model_held <= model_held + (rsv_valid ? rsv_count : 0)
+                        - (unrsv_valid ? unrsv_count : 0) - (fbeat_valid && !fbeat_half);
+
+            // Dispatch in fetch order, only after the consume, never while stopped
+            if (disp_valid && !disp_shown) begin
+                check(!stop_last, "no dispatch starts while stopped");
+                check(media_wait.size() != 0, "dispatch has a media command waiting");
+                if (media_wait.size() != 0) begin
+                    check(media_wait[0].seq < released_seq, "dispatch after its consume");
+                end
+            end
+            disp_shown <= disp_valid && !disp_ready;
+            if (disp_valid && disp_ready && media_wait.size() != 0) begin
+                en = media_wait.pop_front();
+                check(tag_map[disp_tag] == null, "dispatched tag not already in use");
+                tag_map[disp_tag] = en;
+                prp_work.push_back(disp_tag);
+            end
+
+            // Fence reached for media dones
+            foreach (tag_map[t]) begin
+                if (tag_map[t] != null && tag_map[t].from_done && tag_map[t].fence_edge < 0
+                    && acked_total >= tag_map[t].fence_total) begin
+                    tag_map[t].fence_edge = (edge_count > tag_map[t].accept_edge)
+                                          ? edge_count : tag_map[t].accept_edge + 1;
+                end
+            end
+
+            // Completion request payload
+            if (creq_valid && !creq_shown) begin
+                en = tag_map[creq_tag];
+                if (en != null && en.from_done) begin
+                    check(acked_total >= en.fence_total, "media completion waits for its fence");
+                    last_latency = int'(edge_count - en.fence_edge);
+                    if (last_latency > worst_latency) begin
+                        worst_latency = last_latency;
+                    end
+                end
+            end
+            creq_shown <= creq_valid && !creq_ready;
+            if (creq_valid && creq_ready) begin
+                en = tag_map[creq_tag];
+                check(en != null, "completion names a tag in use");
+                if (en != null) begin
+                    check(en.source_set && !en.completed, "one completion per command");
+                    check(creq_sqid == en.sqid, "completion SQID");
+                    check(creq_cid == en.cid, "completion CID");
+                    check(creq_status == (en.err ? XFER_ERR : en.src_status), "completion status");
+                    check(creq_fw == en.exp_fw, "completion source flag");
+                    check(creq_dw0 == en.exp_dw0, "completion DW0");
+                    check(creq_deferred == (en.exp_fw && en.exp_deferred), "completion deferred flag");
+                    en.completed = 1'b1;
+                    completed_total++;
+                    free_tag_q.push_back(creq_tag);
+                    free_due.push_back(edge_count + $urandom_range(1, 12));
+                end
+            end
+        end else begin
+            disp_shown <= 1'b0;
+            creq_shown <= 1'b0;
+        end
+        stop_last <= ctl_stop;
+    end
+
+    // Start every model process
+    task automatic start_traffic();
+        fork
+            reserve_loop();
+            beat_loop();
+            cons_loop();
+            prp_loop();
+            write_loop();
+            media_loop();
+            pulse_loop();
+            done_loop();
+            fw_loop();
+            post_loop();
+            free_loop();
+        join_none
+    endtask
+
+    // Wait until every fetched command has completed and its tag is free
+    task automatic drain(input string phase);
+        int guard;
+        guard = 0;
+        while ((entries_left != 0 || reads_open != 0 || read_count.size() != 0
+                || completed_total != expected_total || free_due.size() != 0
+                || cons_due.size() != 0) && guard < 100000) begin
+            @(posedge clk);
+            guard++;
+        end
+        repeat (20) @(posedge clk);
+        check(completed_total == expected_total, {phase, ": every command completed once"});
+        check(busy_tags == 0, {phase, ": every tag free"});
+        check(rsv_avail == 3'd4, {phase, ": reservations back to four"});
+        check(!disp_valid && !creq_valid && !mbx_valid, {phase, ": outputs idle"});
+        $display("[%0d] %s: %0d commands completed, %0d checks passed so far", edge_count, phase,
+                 completed_total, passed);
+    endtask
+
+    // Wait until fetch has delivered and released everything asked of it
+    task automatic wait_fetch_idle();
+        while (entries_left != 0 || reserve_busy || reads_open != 0 || read_count.size() != 0
+               || cons_due.size() != 0) @(posedge clk);
+        repeat (50) @(posedge clk);
+    endtask
+
+    task automatic random_knobs();
+        drop_pct        = 5;
+        reject_pct      = 15;
+        media_pct       = 70;
+        admin_pct       = 15;
+        error_pct       = 20;
+        ready_pct       = 70;
+        ack_latency_max = 40;
+        writes_max      = 3;
+        background_pct  = 5;
+    endtask
+
+    task automatic reset_counts();
+        issued_total    = 0;
+        acked_total     = 0;
+        write_tag_q.delete();
+        write_err_q.delete();
+        ack_tag_q.delete();
+        ack_err_q.delete();
+        ack_due_q.delete();
+        completed_total = 0;
+        expected_total  = 0;
+        wr_ack_count    <= 8'd0;
+    endtask
+
+    // Quiesce, then clear the unit
+    task automatic controller_clear();
+        int guard;
+        fetch_run  = 1'b0;
+        toggle_run = 1'b0;
+        while (reserve_busy || toggle_busy || reads_open != 0 || read_count.size() != 0
+               || cons_due.size() != 0) @(posedge clk);
+        ctl_stop <= 1'b1;
+        prp_run   = 1'b0;
+        fw_run    = 1'b0;
+        guard     = 0;
+        while ((prp_busy || done_busy || fw_busy || post_busy || media_work.size() != 0
+                || prp_work.size() != 0 || done_wait.size() != 0 || write_tag_q.size() != 0
+                || ack_due_q.size() != 0 || free_due.size() != 0 || creq_valid
+                || fwpost_valid || rej_valid || ttw_valid || ttr_req_valid) && guard < 5000) begin
+            @(posedge clk);
+            guard++;
+        end
+        repeat (40) @(posedge clk);
+        while (free_due.size() != 0) @(posedge clk);
+        $display("[%0d] clear with %0d tags busy", edge_count, busy_tags);
+        check(busy_tags != 0, "clear happens with commands in flight");
+        ctl_clear <= 1'b1;
+        @(posedge clk);
+        ctl_clear <= 1'b0;
+        clear_model();
+        completed_total = 0;
+        expected_total  = 0;
+        @(posedge clk);
+        check(busy_tags == 0 && rsv_avail == 3'd4, "clear frees tags and reservations");
+        check(!disp_valid && !creq_valid && !mbx_valid, "clear drops every request");
+        ctl_stop <= 1'b0;
+    endtask
+
+    // Main sequence
+    initial begin
+        edge_count      = 0;
+        passed          = 0;
+        failed          = 0;
+        cid_next        = 1;
+        mbx_shown       = 0;
+        worst_latency   = 0;
+        fw_budget       = -1;
+        peak_busy       = 0;
+        fence_full_cycles = 0;
+        dq_stall_cycles = 0;
+        last_served     = 0;
+        fetch_run       = 1'b0;
+        prp_run         = 1'b0;
+        fw_run          = 1'b0;
+        entries_left    = 0;
+        reserve_busy    = 1'b0;
+        prp_busy        = 1'b0;
+        done_busy       = 1'b0;
+        fw_busy         = 1'b0;
+        post_busy       = 1'b0;
+        toggle_run      = 1'b0;
+        toggle_busy     = 1'b0;
+        rst             = 1'b1;
+        idle_inputs();
+        clear_model();
+        reset_counts();
+        random_knobs();
+        repeat (5) @(posedge clk);
+        rst <= 1'b0;
+
+        // Single Read on an idle unit: completion latency after the fence
+        $display("[%0d] directed: one Read, latency from fence", edge_count);
+        start_traffic();
+        drop_pct        = 0;
+        reject_pct      = 0;
+        media_pct       = 100;
+        admin_pct       = 0;
+        error_pct       = 0;
+        ready_pct       = 100;
+        ack_latency_max = 12;
+        writes_max      = 1;
+        background_pct  = 0;
+        prp_run         = 1'b1;
+        fw_run          = 1'b1;
+        entries_left    = 1;
+        fetch_run       = 1'b1;
+        drain("directed read");
+        check(last_latency <= 4, $sformatf("fence to request latency %0d within 4 cycles", last_latency));
+        $display("[%0d] fence to request latency %0d cycles", edge_count, last_latency);
+
+        // Random traffic with stops
+        random_knobs();
+        entries_left = 6000;
+        $display("[%0d] random traffic, %0d commands", edge_count, entries_left);
+        toggle_run = 1'b1;
+        fork
+            begin
+                while (toggle_run) begin
+                    repeat ($urandom_range(300, 900)) @(posedge clk);
+                    if (toggle_run) begin
+                        toggle_busy = 1'b1;
+                        ctl_stop <= 1'b1;
+                        repeat ($urandom_range(10, 80)) @(posedge clk);
+                        ctl_stop <= 1'b0;
+                        toggle_busy = 1'b0;
+                    end
+                end
+            end
+        join_none
+        drain("random traffic");
+        $display("[%0d] worst fence to request latency under load %0d cycles", edge_count, worst_latency);
+
+        // Slow completion engine: fence FIFO and dispatch queue fill
+        ready_pct       = 15;
+        ack_latency_max = 120;
+        entries_left    = 1500;
+        $display("[%0d] backpressure, %0d commands", edge_count, entries_left);
+        drain("backpressure");
+
+        // Round robin by tag: serve part of a batch, refill the low tags, then check the order
+        $display("[%0d] mailbox round robin", edge_count);
+        admin_pct    = 100;
+        drop_pct     = 0;
+        fw_budget    = 0;
+        entries_left = 40;
+        wait_fetch_idle();
+        fw_budget = 20;
+        while (fw_budget != 0 || fw_busy || post_busy || post_wait.size() != 0
+               || free_due.size() != 0) @(posedge clk);
+        begin : half_served
+            int guard;
+            guard = 0;
+            while (busy_tags != 8'd20 && guard < 200) begin
+                guard++;
+                @(posedge clk);
+            end
+        end
+        check(busy_tags == 8'd20, $sformatf("half of the batch served, %0d tags busy", busy_tags));
+        entries_left = 15;
+        wait_fetch_idle();
+        begin : rr_check
+            int pivot;
+            int expected [$];
+            int order [$];
+            pivot = last_served;
+            served_log.delete();
+            fw_budget = -1;
+            drain("round robin");
+            order = served_log;
+            for (int t = pivot + 1; t < NUM_TAGS; t++) begin
+                foreach (order[i]) if (order[i] == t) expected.push_back(t);
+            end
+            for (int t = 0; t <= pivot; t++) begin
+                foreach (order[i]) if (order[i] == t) expected.push_back(t);
+            end
+            check(order.size() == 35, $sformatf("round robin batch size %0d", order.size()));
+            check(order == expected, "mailbox serves pending tags round robin from the last one");
+            $display("[%0d] round robin from tag %0d: %p", edge_count, pivot, order);
+        end
+
+        // Controller clear with commands in flight
+        random_knobs();
+        entries_left = 200;
+        fork
+            begin
+                repeat (600) @(posedge clk);
+                $display("[%0d] controller clear under traffic", edge_count);
+                controller_clear();
+                prp_run   = 1'b1;
+                fw_run    = 1'b1;
+                entries_left = 200;
+                fetch_run = 1'b1;
+            end
+        join
+        drain("after clear");
+
+        // Reset input under traffic, then use the unit at once
+        entries_left = 300;
+        repeat (700) @(posedge clk);
+        $display("[%0d] reset under traffic with %0d tags busy", edge_count, busy_tags);
+        disable fork;
+        rst <= 1'b1;
+        idle_inputs();
+        reserve_busy = 1'b0;
+        prp_busy     = 1'b0;
+        done_busy    = 1'b0;
+        fw_busy      = 1'b0;
+        post_busy    = 1'b0;
+        toggle_busy  = 1'b0;
+        repeat (4) @(posedge clk);
+        clear_model();
+        reset_counts();
+        rst <= 1'b0;
+        ttr_req_valid     <= 1'b1;
+        ttr_req_tag       <= 7'd5;
+        prp_cmd_req_valid <= 1'b1;
+        prp_cmd_req_addr  <= 8'd9;
+        fw_cmd_req_valid  <= 1'b1;
+        fw_cmd_req_addr   <= 8'd10;
+        @(posedge clk);
+        begin : first_cycle
+            int guard;
+            bit ttr_done;
+            bit prp_done;
+            bit fw_done;
+            guard    = 0;
+            ttr_done = 1'b0;
+            prp_done = 1'b0;
+            fw_done  = 1'b0;
+            while (!(ttr_done && prp_done && fw_done) && guard < 40) begin
+                if (ttr_req_ready) ttr_req_valid <= 1'b0;
+                if (prp_cmd_req_ready) prp_cmd_req_valid <= 1'b0;
+                if (fw_cmd_req_ready) fw_cmd_req_valid <= 1'b0;
+                ttr_done |= ttr_rsp_valid;
+                prp_done |= prp_cmd_rsp_valid;
+                fw_done  |= fw_cmd_rsp_valid;
+                guard++;
+                @(posedge clk);
+            end
+            check(ttr_done && prp_done && fw_done, "requests made in the first cycle after reset are served");
+        end
+        random_knobs();
+        prp_run      = 1'b1;
+        fw_run       = 1'b1;
+        fetch_run    = 1'b1;
+        entries_left = 400;
+        start_traffic();
+        drain("after reset");
+
+        $display("mailbox presentations %0d, peak busy tags %0d, cycles with the fence FIFO full %0d, cycles without reservations %0d",
+                 mbx_shown, peak_busy, fence_full_cycles, dq_stall_cycles);
+        $display("%0d passed, %0d failed", passed, failed);
+        if (failed != 0) begin
+            $error("tracker unit test failed");
+        end
+        $finish;
+    end
+
+endmodule

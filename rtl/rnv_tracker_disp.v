@@ -1,0 +1,224 @@
+// Dispatch queue and firmware mailbox
+`include "rnv_defs.vh"
+
+module rnv_tracker_disp #(
+    parameter DEPTH_LOG = 4
+) (
+    input  wire                  clk,
+    input  wire                  rst,
+    input  wire                  ctl_clear,
+    input  wire                  ctl_stop,
+    input  wire                  push_valid,
+    input  wire [`RNV_TAG_W-1:0] push_tag,
+    input  wire                  push_media,
+    input  wire                  cons_done_valid,
+    input  wire [           2:0] cons_done_count,
+    output wire                  place_free,
+    output wire                  disp_valid,
+    input  wire                  disp_ready,
+    output wire [`RNV_TAG_W-1:0] disp_tag,
+    output wire                  mbx_rd_req,
+    output wire [`RNV_TAG_W-1:0] mbx_rd_tag,
+    input  wire                  mbx_rd_grant,
+    input  wire [`RNV_QID_W-1:0] mbx_rd_sqid,
+    output wire                  mbx_valid,
+    output wire [`RNV_TAG_W-1:0] mbx_tag,
+    output wire [`RNV_QID_W-1:0] mbx_sqid,
+    input  wire                  mbx_pop
+);
+
+    localparam NUM_TAGS = `RNV_NUM_TAGS;
+    localparam TAG_W = `RNV_TAG_W;
+    localparam QID_W = `RNV_QID_W;
+    localparam ENTRY_W = TAG_W + 1;
+    localparam REL_W = DEPTH_LOG + 1;
+
+    localparam [NUM_TAGS-1:0] TAG_ONE = {{(NUM_TAGS - 1) {1'b0}}, 1'b1};
+
+    // Mailbox states
+    localparam [1:0] MBX_IDLE = 2'd0;
+    localparam [1:0] MBX_LOOKUP = 2'd1;
+    localparam [1:0] MBX_READ = 2'd2;
+    localparam [1:0] MBX_SHOW = 2'd3;
+
+    reg [REL_W-1:0] release_count_reg;
+    reg disp_valid_reg;
+    reg [TAG_W-1:0] disp_tag_reg;
+    reg [NUM_TAGS-1:0] pend_reg;
+    reg [1:0] mbx_state_reg;
+    reg mbx_valid_reg;
+    reg [TAG_W-1:0] mbx_tag_reg;
+    reg [TAG_W-1:0] mbx_last_reg;
+    reg [QID_W-1:0] mbx_sqid_reg;
+
+    wire queue_in_ready;
+    wire queue_out_valid;
+    wire [ENTRY_W-1:0] queue_out_data;
+    // The fill level is read only by the bound checker
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire [DEPTH_LOG:0] queue_count;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    wire pend_any;
+    wire [TAG_W-1:0] pend_first;
+    wire pend_above_any;
+    wire [TAG_W-1:0] pend_above_first;
+    wire [NUM_TAGS-1:0] above_mask;
+
+    // Split the queue head
+    wire head_media = queue_out_data[TAG_W];
+    wire [TAG_W-1:0] head_tag = queue_out_data[TAG_W-1:0];
+
+    // Release the head once consumed, never while stopped
+    wire head_released = queue_out_valid && (release_count_reg != {REL_W{1'b0}}) && !ctl_stop;
+    wire disp_open = !disp_valid_reg || disp_ready;
+    wire head_pop = head_released && (!head_media || disp_open);
+    wire head_to_disp = head_pop && head_media;
+    wire head_to_mbx = head_pop && !head_media;
+
+    wire [REL_W-1:0] release_add = cons_done_valid
+                                 ? {{(REL_W - 3) {1'b0}}, cons_done_count} : {REL_W{1'b0}};
+
+    // Decode pending bit changes
+    wire [NUM_TAGS-1:0] pend_set = head_to_mbx ? (TAG_ONE << head_tag) : {NUM_TAGS{1'b0}};
+    wire [NUM_TAGS-1:0] pend_clear = (mbx_state_reg == MBX_LOOKUP)
+                                   ? (TAG_ONE << mbx_tag_reg) : {NUM_TAGS{1'b0}};
+
+    wire [TAG_W-1:0] mbx_pick = pend_above_any ? pend_above_first : pend_first;
+
+    assign place_free = head_pop;
+    assign disp_valid = disp_valid_reg;
+    assign disp_tag   = disp_tag_reg;
+    assign mbx_rd_req = (mbx_state_reg == MBX_LOOKUP);
+    assign mbx_rd_tag = mbx_tag_reg;
+    assign mbx_valid  = mbx_valid_reg;
+    assign mbx_tag    = mbx_tag_reg;
+    assign mbx_sqid   = mbx_sqid_reg;
+
+    // Hold entries in fetch order
+    rnv_fifo #(
+        .WIDTH    (ENTRY_W),
+        .DEPTH_LOG(DEPTH_LOG)
+    ) u_queue (
+        .clk      (clk),
+        .rst      (rst),
+        .clear    (ctl_clear),
+        .in_valid (push_valid && queue_in_ready),
+        .in_ready (queue_in_ready),
+        .in_data  ({push_media, push_tag}),
+        .out_valid(queue_out_valid),
+        .out_ready(head_pop),
+        .out_data (queue_out_data),
+        .count    (queue_count)
+    );
+
+    // Count entries covered by a consume
+    always @(posedge clk) begin
+        if (rst || ctl_clear) begin
+            release_count_reg <= {REL_W{1'b0}};
+        end else begin
+            release_count_reg <= release_count_reg + release_add - {{(REL_W - 1) {1'b0}}, head_pop};
+        end
+    end
+
+    // Present media commands
+    always @(posedge clk) begin
+        if (rst || ctl_clear) begin
+            disp_valid_reg <= 1'b0;
+        end else if (head_to_disp) begin
+            disp_valid_reg <= 1'b1;
+        end else if (disp_ready) begin
+            disp_valid_reg <= 1'b0;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (head_to_disp) begin
+            disp_tag_reg <= head_tag;
+        end
+    end
+
+    // Mark firmware commands pending
+    always @(posedge clk) begin
+        if (rst || ctl_clear) begin
+            pend_reg <= {NUM_TAGS{1'b0}};
+        end else begin
+            pend_reg <= (pend_reg | pend_set) & ~pend_clear;
+        end
+    end
+
+    // Mask tags at or below the last pick
+    genvar i;
+    generate
+        for (i = 0; i < NUM_TAGS; i = i + 1) begin : g_above
+            localparam [TAG_W-1:0] BIT_INDEX = i;
+
+            if (i == 0) begin : g_bottom
+                assign above_mask[i] = 1'b0;
+            end else begin : g_compare
+                assign above_mask[i] = (BIT_INDEX > mbx_last_reg);
+            end
+        end
+    endgenerate
+
+    // Pick the next pending tag round robin
+    rnv_tracker_find #(
+        .N    (NUM_TAGS),
+        .IDX_W(TAG_W)
+    ) u_pend_find (
+        .bits (pend_reg),
+        .found(pend_any),
+        .index(pend_first)
+    );
+
+    rnv_tracker_find #(
+        .N    (NUM_TAGS),
+        .IDX_W(TAG_W)
+    ) u_pend_above_find (
+        .bits (pend_reg & above_mask),
+        .found(pend_above_any),
+        .index(pend_above_first)
+    );
+
+    // Look up the SQID and hold the mailbox until popped
+    always @(posedge clk) begin
+        if (rst || ctl_clear) begin
+            mbx_state_reg <= MBX_IDLE;
+            mbx_valid_reg <= 1'b0;
+            mbx_tag_reg   <= {TAG_W{1'b0}};
+            mbx_last_reg  <= {TAG_W{1'b1}};
+        end else begin
+            case (mbx_state_reg)
+                MBX_IDLE: begin
+                    if (pend_any) begin
+                        mbx_tag_reg   <= mbx_pick;
+                        mbx_last_reg  <= mbx_pick;
+                        mbx_state_reg <= MBX_LOOKUP;
+                    end
+                end
+                MBX_LOOKUP: begin
+                    if (mbx_rd_grant) begin
+                        mbx_state_reg <= MBX_READ;
+                    end
+                end
+                MBX_READ: begin
+                    mbx_valid_reg <= 1'b1;
+                    mbx_state_reg <= MBX_SHOW;
+                end
+                default: begin
+                    if (mbx_pop) begin
+                        mbx_valid_reg <= 1'b0;
+                        mbx_state_reg <= MBX_IDLE;
+                    end
+                end
+            endcase
+        end
+    end
+
+    always @(posedge clk) begin
+        if (mbx_state_reg == MBX_READ) begin
+            mbx_sqid_reg <= mbx_rd_sqid;
+        end
+    end
+
+endmodule
