@@ -8,6 +8,15 @@ TOP      := rnv_top
 JOBS     ?= $(shell nproc)
 PYTHON   ?= python3
 TEST_LISTS := dv/tests/unit_list.txt dv/tests/test_list.txt
+CHECKERS := $(sort $(wildcard dv/checkers/*.sv))
+
+# slang waivers: ports kept for the interface but read only by bound checkers
+# (m_axi_bid, list_r_last) or not needed by one unit (sq_cqid_flat in the
+# completion engine); outputs of shared blocks that a unit leaves unused (FIFO
+# ready and count, one-hot arbiter grant), each also named in a Verilator
+# UNUSEDSIGNAL waiver at its declaration; warnings inside the checkers, which are
+# testbench code and are compiled by the simulator with every test
+SLANG_WAIVERS := -f syn/slang_waivers.f
 
 export TMPDIR := /tmp
 
@@ -29,11 +38,12 @@ lint-verilator:
 	verilator --lint-only -Wall -Wno-DECLFILENAME --top-module $(TOP) -DRNV_MACROS -f $(RTL_LIST) -f dv/models/macros.f syn/lint_waivers.vlt
 	@echo "lint: Verilator clean"
 
+# slang reads the bound checkers too, which use the nets kept for them
 lint-slang:
-	@echo "lint: slang, behavioural memories"
-	slang --top $(TOP) -Weverything --error-limit 50 -f $(RTL_LIST) $(SLANG_WAIVERS)
-	@echo "lint: slang, memory macros"
-	slang --top $(TOP) -Weverything --error-limit 50 -DRNV_MACROS -f $(RTL_LIST) -f dv/models/macros.f $(SLANG_WAIVERS)
+	@echo "lint: slang, behavioural memories, with the bound checkers"
+	slang --top $(TOP) -Weverything -Werror --error-limit 50 -f $(RTL_LIST) $(CHECKERS) $(SLANG_WAIVERS)
+	@echo "lint: slang, memory macros, with the bound checkers"
+	slang --top $(TOP) -Weverything -Werror --error-limit 50 -DRNV_MACROS -f $(RTL_LIST) -f dv/models/macros.f $(CHECKERS) $(SLANG_WAIVERS)
 	@echo "lint: slang clean"
 
 # Self-checking unit and top-level tests

@@ -45,6 +45,7 @@ module rnv_irq (
 
     // Window indices and table dwords
     localparam [IDX_W-1:0] PBA_LOW = 11'h400;
+    localparam [IDX_W-4:0] VEC_LIMIT = NUM_VEC;
     localparam [IDX_W-1:0] PBA_HIGH = 11'h401;
     localparam [1:0] DW_ADDR_LOW = 2'd0;
     localparam [1:0] DW_ADDR_HIGH = 2'd1;
@@ -319,7 +320,7 @@ module rnv_irq (
 
     // Classify the host access
     assign host_table = !host_index_reg[IDX_W-1];
-    assign host_in_range = host_table && (host_index_reg[IDX_W-2:2] < NUM_VEC);
+    assign host_in_range = host_table && (host_index_reg[IDX_W-2:2] < VEC_LIMIT);
     assign host_control = host_index_reg[1:0] == DW_CONTROL;
     assign host_vector = host_index_reg[VEC_W+1:2];
     assign host_ram      = host_in_range && !host_control &&

@@ -16,6 +16,7 @@ module rnv_fifo #(
 );
 
     localparam DEPTH = 1 << DEPTH_LOG;
+    localparam [DEPTH_LOG:0] FULL_COUNT = DEPTH;
 
     reg [WIDTH-1:0]     mem_reg [0:DEPTH-1];
     reg [DEPTH_LOG-1:0] wr_ptr_reg;
@@ -26,7 +27,7 @@ module rnv_fifo #(
     wire push = in_valid && in_ready;
     wire pop  = out_valid && out_ready;
 
-    assign in_ready  = live_reg && (count_reg != DEPTH);
+    assign in_ready  = live_reg && (count_reg != FULL_COUNT);
     assign out_valid = live_reg && (count_reg != 0);
     assign out_data  = mem_reg[rd_ptr_reg];
     assign count     = count_reg;
