@@ -68,7 +68,7 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.csv")
     parser.add_argument("--units", default="dv/mutants/units.txt")
     parser.add_argument("--seed", default="1")
-    parser.add_argument("--per-unit", type=int, default=4)
+    parser.add_argument("--only", default="", help="draw for these units only, comma separated")
     args = parser.parse_args()
 
     units = []
@@ -76,17 +76,20 @@ def main():
         for line in handle:
             words = line.split("#", 1)[0].split()
             if words:
-                units.append((words[0], words[1], words[2:]))
+                units.append((words[0], int(words[1]), words[2], words[3:]))
 
     existing = []
     if os.path.exists(args.table):
         with open(args.table) as handle:
             existing = list(csv.DictReader(handle))
     taken = {(row["file"], row["line"]) for row in existing}
+    drawn_units = {row["unit"] for row in existing}
+    wanted = set(args.only.split(",")) if args.only else None
+    units = [unit for unit in units if unit[0] not in drawn_units and (wanted is None or unit[0] in wanted)]
     next_id = len(existing) + 1
 
     new_rows = []
-    for unit, test, files in units:
+    for unit, count, test, files in units:
         pool = []
         for path in files:
             pool += [(path,) + row for row in candidates(path)]
@@ -97,7 +100,7 @@ def main():
         controls = [row for row in order if row[5] == "control"]
         datas = [row for row in order if row[5] == "data"]
         picks = []
-        while len(picks) < args.per_unit and (controls or datas):
+        while len(picks) < count and (controls or datas):
             source = controls if (len(picks) % 2 == 0 and controls) or not datas else datas
             picks.append(source.pop(0))
         for path, number, old, new, operator, kind in picks:
