@@ -9,7 +9,9 @@ included. A build error or a wall-clock time-out is not a kill.
 import argparse
 import csv
 import os
+import shlex
 import shutil
+import subprocess
 import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
@@ -59,8 +61,9 @@ def main():
     args = parser.parse_args()
 
     template = os.environ.get("SIM_TEMPLATE", "")
-    if not template:
-        sys.exit("run_mutants: SIM_TEMPLATE is not set, so no mutant can run")
+    build_template = os.environ.get("SIM_BUILD_TEMPLATE", "")
+    if not template or not build_template:
+        sys.exit("run_mutants: SIM_TEMPLATE or SIM_BUILD_TEMPLATE is not set, so no mutant can run")
     root = os.getcwd()
     tests = {row["name"]: row for row in run_tests.read_rows(
         ["dv/tests/unit_list.txt", "dv/tests/test_list.txt"])}
@@ -85,6 +88,14 @@ def main():
         test = dict(tests[row["test"]])
         test["name"] = row["id"] + "_" + test["name"]
         os.chdir(work)
+        built = subprocess.run(shlex.split(build_template.format(**test)), stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, errors="replace")
+        if built.returncode != 0:
+            os.chdir(root)
+            print(f"{row['id']}  {row['file']}:{row['line']}  does not build: "
+                  f"{built.stdout.strip().splitlines()[-1:]}", flush=True)
+            broken += 1
+            continue
         result = run_tests.run_row(test, template, os.path.join(work, "log"), args.timeout)
         os.chdir(root)
         _, ok, reason, _, _, seconds, log_path = result
