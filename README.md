@@ -1,0 +1,94 @@
+# Rottnest-NVMe
+
+Rottnest-NVMe is the NVMe I/O queue engine of a DRAM-less PCIe Gen4 x4 SSD
+controller. It sits between the PCIe endpoint's AXI bridge and the flash
+translation layer (FTL), serves an admin queue pair and 32 I/O submission and
+completion queues of up to 1,024 entries, keeps 128 commands in flight, moves
+data by PRP on a 256-bit AXI4 master and drives 33 MSI-X vectors with interrupt
+coalescing. It is written in Verilog-2005 for one 333 MHz clock on ASAP7.
+
+```
+        host MMIO (BAR0)        firmware
+              |                     |
+      +-------v---------------------v-------+
+      |  registers, doorbells, sequencing   |----> fw_irq
+      +---+----------------+------------+---+
+          | queue ops      | mailbox,   | MSI-X table
+          v                | posts      v
+   +--------------+        |       +-----------+
+   | queue context|        |       | interrupts|---+
+   | store (SRAM) |        |       +-----------+   |
+   +--------------+        |             ^         |
+     ^ claim   ^ post      v             |         |
+     |         |    +-------------+   +------+     |
+  +--------+   |    | tracker:    |-->| CQ   |--+  |
+  | SQ     |---+--->| 128 tags,   |   | engine|  |  |
+  | fetch  |        | cmd store   |   +------+  |  |
+  +--------+        +-------------+             |  |
+      |                 |      ^ fenced done    v  v
+      |             +--------+ +-----------+  +-------------+
+      |             | PRP    | | media->   |->| write       |--> AXI AW/W/B
+      |             | walker | | host data |  | arbiter     |
+      |             +--------+ +-----------+  +-------------+
+      |              |   |  media commands      ^ s_axis_m2h, done
+      |              |   +--> host->media data --> m_axis_h2m
+      v              v              v
+   +-------------------------------------------+
+   |            read arbiter (IDs 0, 1, 2)     |--> AXI AR/R
+   +-------------------------------------------+
+```
+
+## Features
+
+- Admin queue pair and 32 I/O SQs and CQs of 2 to 1,024 entries; CQs shared by
+  several SQs; queues created and deleted by firmware.
+- Round-robin SQ arbitration with an arbitration burst; up to four 64-byte
+  entries per read, four reads outstanding.
+- CQ credit taken at fetch, so a full CQ stalls only its own SQs and holds no tags.
+- 128 commands in flight. Read, Write and Flush go to the FTL; every other
+  command goes to a firmware mailbox.
+- PRP1, PRP2 and chained PRP lists for 4 KiB pages, up to 128 KiB per command.
+- 256-bit AXI4 master: 16 data reads outstanding on one ID; data, completion and
+  MSI-X writes on one write ID, so no completion passes its data.
+- 33 MSI-X vectors with masking, pending bits and coalescing by threshold and time.
+- Enable, shutdown and controller reset sequencing, with an abort handshake to
+  the FTL and a firmware acknowledge.
+
+## Documents
+
+| document | contents |
+|---|---|
+| `doc/interface.rst` | ports, registers, errors, resets: the specification |
+| `doc/architecture.rst` | units, memories and the interfaces between units |
+| `doc/units/` | the microarchitecture of each unit |
+| `doc/design_review.rst` | review findings, fixes and what covers them |
+| `doc/testplan.rst` | tests and what each checks |
+| `doc/known_issues.rst` | failing tests, missed targets and features not yet built |
+| `include/rnv_regs.h` | register header for host and firmware software |
+
+## Building and testing
+
+The test command is `make check`, which runs `lint`, `elab`, `mutants` and `test`.
+Continuous integration calls it through `.ci/run`.
+
+| target | what it runs |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the behavioural and macro builds |
+| `make elab` | the synthesis tool's structural check: no latch, loop, undriven or multiply driven net |
+| `make test` | every unit and top-level test in the simulator; ends with `N passed, M failed` |
+| `make mutants` | the mutant table's rows of every unit whose tests pass |
+| `make formal` | SymbiYosys proofs of the completion invariants |
+| `make model` | the Murphi protocol models (outside CI) |
+| `make coverage` | line and branch coverage with Verilator |
+| `make synth` | full-size synthesis and timing at 333 MHz |
+| `make pnr` | place and route under the stock OpenROAD flow |
+
+The tools and their versions are listed in `tools/README.rst`; every command that
+names them is in `tools/`.
+
+## Measured results
+
+Figures appear here only once a make target has measured them.
+
+| figure | target | measured | make target |
+|---|---|---|---|
