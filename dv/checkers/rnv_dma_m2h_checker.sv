@@ -1,0 +1,202 @@
+// Media-to-host data mover checker
+`include "rnv_defs.vh"
+
+module rnv_dma_m2h_checker (
+    input logic                       clk,
+    input logic                       rst,
+    input logic                       ctl_clear,
+    input logic                       ctl_stop,
+    input logic                       s_axis_m2h_tvalid,
+    input logic                       s_axis_m2h_tready,
+    input logic [   `RNV_DATA_W-1:0]  s_axis_m2h_tdata,
+    input logic [    `RNV_TAG_W-1:0]  s_axis_m2h_tid,
+    input logic [  `RNV_CHUNK_W-1:0]  s_axis_m2h_tuser,
+    input logic                       s_axis_m2h_tlast,
+    input logic                       s_media_done_valid,
+    input logic                       s_media_done_ready,
+    input logic [    `RNV_TAG_W-1:0]  s_media_done_tag,
+    input logic                       m2h_res_req_valid,
+    input logic                       m2h_res_req_ready,
+    input logic [    `RNV_TAG_W-1:0]  m2h_res_req_tag,
+    input logic [  `RNV_CHUNK_W-1:0]  m2h_res_req_chunk,
+    input logic                       m2h_res_rsp_valid,
+    input logic                       m2h_res_rsp_err,
+    input logic [   `RNV_ADDR_W-1:0]  m2h_res_rsp_addr0,
+    input logic [`RNV_SEG_LEN_W-1:0]  m2h_res_rsp_len0,
+    input logic [   `RNV_ADDR_W-1:0]  m2h_res_rsp_addr1,
+    input logic [`RNV_SEG_LEN_W-1:0]  m2h_res_rsp_len1,
+    input logic                       m2h_aw_valid,
+    input logic                       m2h_aw_ready,
+    input logic [   `RNV_ADDR_W-1:0]  m2h_aw_addr,
+    input logic [`RNV_AXI_LEN_W-1:0]  m2h_aw_len,
+    input logic [    `RNV_TAG_W-1:0]  m2h_aw_tag,
+    input logic                       m2h_w_valid,
+    input logic                       m2h_w_ready,
+    input logic [   `RNV_DATA_W-1:0]  m2h_w_data,
+    input logic [   `RNV_STRB_W-1:0]  m2h_w_strb,
+    input logic                       m2h_w_last,
+    input logic [ `RNV_NUM_TAGS-1:0]  h2m_open,
+    input logic                       done_valid,
+    input logic                       done_ready,
+    input logic [    `RNV_TAG_W-1:0]  done_tag,
+    input logic [ `RNV_STATUS_W-1:0]  done_status,
+    input logic [ `RNV_WR_CNT_W-1:0]  done_fence,
+    input logic                       ftl_err_valid,
+    input logic                       m2h_idle
+);
+
+    logic [`RNV_ADDR_W-1:0]    seg_lo      [2];
+    logic [`RNV_ADDR_W-1:0]    seg_hi      [2];
+    logic                      aw_second;
+    logic                      req_out;
+    logic [`RNV_ADDR_W-1:0]    burst_addr  [$];
+    logic [`RNV_AXI_LEN_W-1:0] burst_len   [$];
+    logic [`RNV_ADDR_W-1:0]    burst_lo    [$];
+    logic [`RNV_ADDR_W-1:0]    burst_hi    [$];
+    logic [`RNV_AXI_LEN_W-1:0] beat_index;
+    logic                      burst_known;
+    logic [`RNV_STRB_W-1:0]    lanes_inside;
+    logic                      aw_take;
+    logic                      w_take;
+
+    assign aw_take     = m2h_aw_valid && m2h_aw_ready;
+    assign w_take      = m2h_w_valid && m2h_w_ready;
+    assign burst_known = burst_len.size() != 0;
+
+    // Lanes of the current beat that fall inside its segment
+    always_comb begin
+        logic [`RNV_ADDR_W-1:0] byte_addr;
+        lanes_inside = '0;
+        byte_addr = '0;
+        if (burst_known) begin
+            for (int lane = 0; lane < `RNV_STRB_W; lane++) begin
+                byte_addr = burst_addr[0] + 64'({beat_index, 5'd0}) + 64'(unsigned'(lane));
+                lanes_inside[lane] = byte_addr >= burst_lo[0] && byte_addr < burst_hi[0];
+            end
+        end
+    end
+
+    // Follow resolutions, addresses and beats
+    always_ff @(posedge clk) begin
+        if (rst || ctl_clear) begin
+            req_out    <= 1'b0;
+            aw_second  <= 1'b0;
+            beat_index <= '0;
+            burst_addr.delete();
+            burst_len.delete();
+            burst_lo.delete();
+            burst_hi.delete();
+        end else begin
+            if (m2h_res_req_valid && m2h_res_req_ready) begin
+                req_out <= 1'b1;
+            end else if (m2h_res_rsp_valid) begin
+                req_out <= 1'b0;
+            end
+            if (m2h_res_rsp_valid && !m2h_res_rsp_err) begin
+                seg_lo[0] <= m2h_res_rsp_addr0;
+                seg_hi[0] <= m2h_res_rsp_addr0 + 64'(m2h_res_rsp_len0);
+                seg_lo[1] <= m2h_res_rsp_addr1;
+                seg_hi[1] <= m2h_res_rsp_addr1 + 64'(m2h_res_rsp_len1);
+                aw_second <= 1'b0;
+            end
+            if (w_take) begin
+                beat_index <= m2h_w_last ? '0 : beat_index + 1'b1;
+                if (m2h_w_last && burst_known) begin
+                    void'(burst_addr.pop_front());
+                    void'(burst_len.pop_front());
+                    void'(burst_lo.pop_front());
+                    void'(burst_hi.pop_front());
+                end
+            end
+            if (aw_take) begin
+                burst_addr.push_back(m2h_aw_addr);
+                burst_len.push_back(m2h_aw_len);
+                burst_lo.push_back(seg_lo[aw_second]);
+                burst_hi.push_back(seg_hi[aw_second]);
+                aw_second <= 1'b1;
+            end
+        end
+    end
+
+    // Outputs quiet in reset
+    a_reset_quiet :
+    assert property (@(posedge clk) rst && $past(rst) |->
+        !s_axis_m2h_tready && !s_media_done_ready && !m2h_res_req_valid && !m2h_aw_valid &&
+        !m2h_w_valid && !done_valid && !ftl_err_valid);
+
+    // Handshakes hold until taken
+    a_req_stable :
+    assert property (@(posedge clk) disable iff (rst || ctl_clear)
+        m2h_res_req_valid && !m2h_res_req_ready |=>
+        m2h_res_req_valid && $stable(m2h_res_req_tag) && $stable(m2h_res_req_chunk));
+
+    a_aw_stable :
+    assert property (@(posedge clk) disable iff (rst || ctl_clear)
+        m2h_aw_valid && !m2h_aw_ready |=>
+        ctl_stop || (m2h_aw_valid && $stable(m2h_aw_addr) && $stable(m2h_aw_len) &&
+        $stable(m2h_aw_tag)));
+
+    a_w_stable :
+    assert property (@(posedge clk) disable iff (rst || ctl_clear)
+        m2h_w_valid && !m2h_w_ready |=>
+        m2h_w_valid && $stable(m2h_w_data) && $stable(m2h_w_strb) && $stable(m2h_w_last));
+
+    a_done_stable :
+    assert property (@(posedge clk) disable iff (rst || ctl_clear)
+        done_valid && !done_ready |=>
+        done_valid && $stable(done_tag) && $stable(done_status) && $stable(done_fence));
+
+    // No new address during a controller reset
+    a_aw_stop :
+    assert property (@(posedge clk) disable iff (rst)
+        ctl_stop |-> !m2h_aw_valid);
+
+    // Bursts stay inside one page
+    a_aw_page :
+    assert property (@(posedge clk) disable iff (rst)
+        m2h_aw_valid |-> m2h_aw_addr[4:0] == 5'd0 &&
+        ({2'b00, m2h_aw_addr[11:5]} + {1'b0, m2h_aw_len} < 9'd128));
+
+    // Beats follow their address and close it at its length
+    a_w_after_aw :
+    assert property (@(posedge clk) disable iff (rst || ctl_clear)
+        m2h_w_valid |-> burst_known);
+
+    a_w_last :
+    assert property (@(posedge clk) disable iff (rst || ctl_clear)
+        m2h_w_valid && burst_known |-> m2h_w_last == (beat_index == burst_len[0]));
+
+    // Strobes only inside the segment
+    a_w_strobe :
+    assert property (@(posedge clk) disable iff (rst || ctl_clear)
+        m2h_w_valid && burst_known |-> (m2h_w_strb & ~lanes_inside) == '0);
+
+    // Resolution responses answer a request
+    a_rsp_asked :
+    assert property (@(posedge clk) disable iff (rst || ctl_clear)
+        m2h_res_rsp_valid |-> req_out);
+
+    // Dones of open Writes wait
+    a_done_taken_closed :
+    assert property (@(posedge clk) disable iff (rst || ctl_clear)
+        s_media_done_valid && s_media_done_ready && !ctl_stop |-> !h2m_open[s_media_done_tag]);
+
+    a_done_closed :
+    assert property (@(posedge clk) disable iff (rst || ctl_clear)
+        done_valid |-> !h2m_open[done_tag]);
+
+    // The media stream keeps its handshake
+    a_in_stable :
+    assert property (@(posedge clk) disable iff (rst || ctl_clear)
+        s_axis_m2h_tvalid && !s_axis_m2h_tready |=>
+        s_axis_m2h_tvalid && $stable(s_axis_m2h_tdata) && $stable(s_axis_m2h_tid) &&
+        $stable(s_axis_m2h_tuser) && $stable(s_axis_m2h_tlast));
+
+    // Idle only with every burst finished
+    a_idle :
+    assert property (@(posedge clk) disable iff (rst || ctl_clear)
+        m2h_idle |-> !burst_known && !m2h_w_valid && !m2h_aw_valid);
+
+endmodule
+
+bind rnv_dma_m2h rnv_dma_m2h_checker u_checker (.*);
