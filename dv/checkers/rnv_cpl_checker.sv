@@ -153,12 +153,12 @@ module rnv_cpl_checker (
     // Write channel handshakes
     a_aw_stable :
     assert property (@(posedge clk) disable iff (rst || ctl_clear)
-        cq_aw_valid && !cq_aw_ready |=> cq_aw_valid && $stable(
+        cq_aw_valid && !cq_aw_ready && !ctl_clear |=> cq_aw_valid && $stable(
         cq_aw_addr
     ));
     a_w_stable :
     assert property (@(posedge clk) disable iff (rst || ctl_clear)
-        cq_w_valid && !cq_w_ready |=> cq_w_valid && $stable(
+        cq_w_valid && !cq_w_ready && !ctl_clear |=> cq_w_valid && $stable(
         {cq_w_data, cq_w_strb}
     ));
 

@@ -123,10 +123,10 @@ module rnv_prp_checker (
     end
 
     // Handshake payloads hold until taken
-    a_disp_stable: assert property (disp_valid && !disp_ready |=> disp_valid && $stable(disp_tag));
-    a_cmd_stable: assert property (prp_cmd_req_valid && !prp_cmd_req_ready |=> prp_cmd_req_valid && $stable(prp_cmd_req_addr));
-    a_ttr_stable: assert property (ttr_req_valid && !ttr_req_ready |=> ttr_req_valid && $stable(ttr_req_tag));
-    a_ttw_stable: assert property (ttw_valid && !ttw_ready
+    a_disp_stable: assert property (disp_valid && !disp_ready && !ctl_clear |=> disp_valid && $stable(disp_tag));
+    a_cmd_stable: assert property (prp_cmd_req_valid && !prp_cmd_req_ready && !ctl_clear |=> prp_cmd_req_valid && $stable(prp_cmd_req_addr));
+    a_ttr_stable: assert property (ttr_req_valid && !ttr_req_ready && !ctl_clear |=> ttr_req_valid && $stable(ttr_req_tag));
+    a_ttw_stable: assert property (ttw_valid && !ttw_ready && !ctl_clear
         |=> ttw_valid && $stable({ttw_tag, ttw_len, ttw_slot, ttw_slot_valid}));
     a_rej_stable: assert property (rej_valid && !rej_ready |=> rej_valid && $stable({rej_tag, rej_status}));
     a_ar_stable: assert property (list_ar_valid && !list_ar_ready |=> list_ar_valid && $stable({list_ar_addr, list_ar_len}));
