@@ -80,6 +80,8 @@ module rnv_irq (
     reg     [       NUM_VEC-1:0] pending_reg;
     reg     [       NUM_VEC-1:0] mask_reg;
     wire    [       NUM_VEC-1:0] eligible;
+    wire    [    (1<<VEC_W)-1:0] eligible_padded;
+    wire    [    (1<<VEC_W)-1:0] mask_padded;
     wire    [       NUM_VEC-1:0] sent;
 
     // Round-robin pick
@@ -202,6 +204,10 @@ module rnv_irq (
 
     // Pick a vector to send
     assign eligible = pending_reg & ~mask_reg & {NUM_VEC{msix_enable && !msix_function_mask}};
+
+    // Pad to the index range so that no read can fall past vector 32
+    assign eligible_padded = {{((1 << VEC_W) - NUM_VEC) {1'b0}}, eligible};
+    assign mask_padded = {{((1 << VEC_W) - NUM_VEC) {1'b0}}, mask_reg};
     assign pick     = (msg_state_reg == MSG_IDLE) && pick_valid;
 
     rnv_rr_arb #(
@@ -245,7 +251,7 @@ module rnv_irq (
                     msg_state_reg <= MSG_CHECK;
                 end
                 MSG_CHECK: begin
-                    if (eligible[msg_vector_reg]) begin
+                    if (eligible_padded[msg_vector_reg]) begin
                         msg_state_reg   <= MSG_SEND;
                         msg_aw_pend_reg <= 1'b1;
                         msg_w_pend_reg  <= 1'b1;
@@ -329,7 +335,7 @@ module rnv_irq (
     always @(*) begin
         host_direct_rdata = {DATA_W{1'b0}};
         if (host_in_range && host_control) begin
-            host_direct_rdata[0] = mask_reg[host_vector];
+            host_direct_rdata[0] = mask_padded[host_vector];
         end else if (host_index_reg == PBA_LOW) begin
             host_direct_rdata = pending_reg[DATA_W-1:0];
         end else if (host_index_reg == PBA_HIGH) begin

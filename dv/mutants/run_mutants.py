@@ -40,9 +40,12 @@ def make_copy(root, work, row):
     path = os.path.join(work, row["file"])
     with open(path) as handle:
         lines = handle.readlines()
+    # Follow the line if edits above it moved it; take the nearest copy
     index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
         return "line gone"
+    index = min(matches, key=lambda number: abs(number - index))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
