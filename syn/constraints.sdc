@@ -1,0 +1,37 @@
+# Rottnest-NVMe timing constraints
+
+# Units follow the first library read: picoseconds and femtofarads
+set clk_period 3000.0
+
+# Port budgets
+# Every port other than clk meets a register of the same clock domain on the
+# PCIe bridge, firmware or media side. The far side may use 20% of the period
+# for its clock-to-output and wire, and needs 20% for its own wire and setup.
+# The -min figures are the earliest input change (the neighbour's fastest
+# clock-to-output) and the hold that the neighbour asks beyond its clock edge.
+set input_max  [expr {0.20 * $clk_period}]
+set input_min  50.0
+set output_max [expr {0.20 * $clk_period}]
+set output_min -20.0
+
+# Clock
+create_clock -name clk -period $clk_period -waveform [list 0 [expr {$clk_period / 2.0}]] [get_ports clk]
+
+# Port drive and load
+set inputs_except_clock [all_inputs -no_clocks]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs_except_clock
+set_load 2.0 [all_outputs]
+
+# Input delays, reset included
+# The synchronous reset comes from a register outside the block and is timed
+# like any other input, with no exception. It fans out to every control flop.
+# Before placement the net has no buffers, so its delay is not yet meaningful.
+# Synthesis counts such a wide net as buffered, and the flow's design repair
+# after global placement builds the buffer tree, from which point the reset
+# paths are timed at full weight like data.
+set_input_delay -clock clk -max $input_max $inputs_except_clock
+set_input_delay -clock clk -min $input_min $inputs_except_clock
+
+# Output delays
+set_output_delay -clock clk -max $output_max [all_outputs]
+set_output_delay -clock clk -min $output_min [all_outputs]
