@@ -3,6 +3,7 @@
 
 # Simulator: {filelist} {top} {seed} {plusargs} {build} are filled in by dv/run_tests.py
 SIM_TEMPLATE ?= poppy sim -f {filelist} --top {top} --seed {seed} --cache {build}/cache {plusargs}
+SIM_BUILD_TEMPLATE ?= poppy elab -f {filelist} --top {top}
 SIM_RANDOM_INIT ?= --two-state=random:{seed} --two-state-module rnv_top
 SIM_NETLIST_FLAGS ?= -nospecify
 
@@ -16,3 +17,9 @@ SYNTH_SCRIPT ?= tools/synth.tcl
 # Place and route under the stock flow, and equivalence
 PNR_EXE ?= /usr/local/bin/laypnr
 EQUIV_TOOL ?= eqcheck
+
+# Gate-level run of the synthesized netlist
+SIM_NETLIST_CMD ?= poppy sim --seed 1
+
+# Wiring check of the routed layout, run by the router
+PNR_CHECK_SCRIPT ?= tools/layout_check.tcl
