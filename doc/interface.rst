@@ -266,7 +266,10 @@ error response to a PRP list read                  Data Transfer Error         0
 =================================================  ==========================  ======
 
 The length is (NLB + 1) << LBADS. The last entry of a PRP list page is a pointer
-to the next list page only when more than one list entry remains to be read.
+to the next list page only when more than one list entry remains to be read; a
+pointer with bits 11:0 not 0 also fails with PRP Offset Invalid. When several list
+entries fail, the first in list order sets the status, and an error response fails
+every entry of its beat.
 
 Every other command, and every admin command, goes to the firmware mailbox.
 Firmware executes it, moving any data by its own means, and posts its completion.
@@ -343,7 +346,19 @@ offset   name            acc   fields
 FW_STATUS.state is 0 while disabled, 1 while enabling (waiting for ENABLE_ACK), 2
 while ready and 3 during a controller reset. Every clearing of CC.EN, from any
 state other than disabled, runs the controller reset, so firmware always sees
-event 5 and answers RESET_ACK. Doorbells take effect only in the ready state.
+event 5 and answers RESET_ACK. ENABLE_ACK counts only after event 3, and RESET_ACK
+only in state 3; earlier ones are ignored. A failed CC check at enable, or an
+admin queue create that the context store refuses, sets CFS, logs event 6 with
+value 3 and leaves the controller in state 1 until CC.EN is cleared. A fatal error
+sets CFS in every state.
+
+Doorbells take effect only in the ready state. Doorbells already queued when a
+controller reset starts still reach the context store; new ones are dropped,
+although CSTS.RDY stays 1 until the reset ends. Bits 31:16 of a doorbell value are
+ignored, and a doorbell written with a partial strobe is dropped.
+
+Shutdown starts when CC.SHN is written non-zero (01, 10 or 11) in the ready state
+with SHST 00. SHUTDOWN_DONE acts only while SHST is 01.
 
 Mailbox
 ~~~~~~~
@@ -356,6 +371,12 @@ only one post may be in progress, so a POST_GO while busy is ignored. A completi
 may be posted for any tag taken from the mailbox, in any order. Posting a tag that
 is not in use is a firmware error with undefined outcome. A write to MBX_POP while
 MBX_HEAD is not valid is ignored.
+
+A write to POST_TAG, POST_STATUS or POST_DW0 is held (its response waits) while a
+post is still being handed over. Likewise QOP_BASE_LO, QOP_BASE_HI and QOP_ARG are
+held while a queue operation is busy, and AQA, ASQ and ACQ while the admin queues
+are being created. A controller reset withdraws a post that was not yet taken and
+clears POST_RESULT.busy.
 
 Queue operations
 ~~~~~~~~~~~~~~~~
@@ -377,6 +398,11 @@ result  name              meaning
 10      NOT_OUT           defer with no command of that SQ's CQ outstanding
 ======  ================  =========================================================
 
+QOP_CMD opcodes 0, 6 and 7, and a QOP_CMD written while busy, are ignored. Create
+and delete with QID 0 are refused with BAD_QID because the admin queues belong to
+the enable sequence; defer takes QID 0, because an Asynchronous Event Request
+arrives on the admin SQ. NS_CFG.LBADS keeps its value when written outside 9 to 12.
+
 Delete SQ stops fetching from the SQ at once and returns OK. Commands already
 fetched from it complete normally; when the last completes (or at once if none is
 outstanding) the SQ is removed and event 2 is logged. Firmware posts the Delete
@@ -395,7 +421,11 @@ Event log
 ~~~~~~~~~
 
 Eight events deep. When full, new events are dropped and the overflow bit is set
-until the next EVT_POP.
+until the next EVT_POP. Each source has one holding register in front of the log,
+drained one event a cycle in this order: controller sequencing, fetch fatal, write
+fatal, doorbell, SQ deleted, FTL protocol. A new event from a source whose previous
+event still waits is dropped and sets the overflow bit, so events are counted as
+lost, never lost silently.
 
 =====  ==============  ===========================================================
 type   name            reason, QID and value
