@@ -54,7 +54,7 @@ def read_known(path):
     return known
 
 
-def run_row(row, template, build, timeout):
+def run_row(row, template, build, timeout, cwd=None):
     log_path = os.path.join(build, row["name"] + ".log")
     row_build = os.path.join(build, row["name"])
     os.makedirs(row_build, exist_ok=True)
@@ -63,7 +63,7 @@ def run_row(row, template, build, timeout):
     try:
         done = subprocess.run(shlex.split(command), stdout=subprocess.PIPE,
                               stderr=subprocess.STDOUT, timeout=timeout, text=True,
-                              errors="replace")
+                              errors="replace", cwd=cwd)
         output, code = done.stdout, done.returncode
     except subprocess.TimeoutExpired as expired:
         output = (expired.stdout or "") if isinstance(expired.stdout, str) else ""

@@ -7,6 +7,7 @@ included. A build error or a wall-clock time-out is not a kill.
 """
 
 import argparse
+import concurrent.futures
 import csv
 import os
 import shlex
@@ -80,39 +81,35 @@ def main():
         sys.exit("run_mutants: no unit is enabled, so no mutant ran")
 
     print(f"run_mutants: {len(rows)} mutants of units {', '.join(sorted(enabled))}", flush=True)
-    killed = survived = broken = 0
-    for row in rows:
+
+    def run_one(row):
         work = os.path.abspath(os.path.join(args.build, row["id"]))
         problem = make_copy(root, work, row)
         if problem:
-            print(f"{row['id']}  {row['file']}:{row['line']}  {problem}", flush=True)
-            broken += 1
-            continue
+            return row, "NO VERDICT", problem, 0.0
         test = dict(tests[row["test"]])
         test["name"] = row["id"] + "_" + test["name"]
-        os.chdir(work)
         built = subprocess.run(shlex.split(build_template.format(**test)), stdout=subprocess.PIPE,
-                               stderr=subprocess.STDOUT, text=True, errors="replace")
+                               stderr=subprocess.STDOUT, text=True, errors="replace", cwd=work)
         if built.returncode != 0:
-            os.chdir(root)
-            print(f"{row['id']}  {row['file']}:{row['line']}  does not build: "
-                  f"{built.stdout.strip().splitlines()[-1:]}", flush=True)
-            broken += 1
-            continue
-        result = run_tests.run_row(test, template, os.path.join(work, "log"), args.timeout)
-        os.chdir(root)
-        _, ok, reason, _, _, seconds, log_path = result
+            last = built.stdout.strip().splitlines()[-1:] or [""]
+            return row, "NO VERDICT", "does not build: " + last[0], 0.0
+        result = run_tests.run_row(test, template, os.path.join(work, "log"), args.timeout, cwd=work)
+        _, ok, reason, _, _, seconds, _ = result
         if ok:
-            verdict = "WAIVED" if row["id"] in waived else "SURVIVED"
-            survived += row["id"] not in waived
-        elif "wall-clock" in open(log_path).read() or "exit code -1" in reason:
-            verdict = "TIMEOUT (no kill)"
-            broken += 1
-        else:
-            verdict = "killed"
-            killed += 1
-        print(f"{row['id']}  {row['unit']:9s} {row['test']:24s} {verdict:18s} {reason}  {seconds:5.1f} s",
-              flush=True)
+            return row, ("WAIVED" if row["id"] in waived else "SURVIVED"), reason, seconds
+        if reason == "exit code -1":
+            return row, "NO VERDICT", "wall-clock time-out", seconds
+        return row, "killed", reason, seconds
+
+    killed = survived = broken = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, verdict, reason, seconds in pool.map(run_one, rows):
+            killed += verdict == "killed"
+            survived += verdict == "SURVIVED"
+            broken += verdict == "NO VERDICT"
+            print(f"{row['id']}  {row['unit']:9s} {row['test']:24s} {verdict:10s} {reason}  {seconds:5.1f} s",
+                  flush=True)
 
     print(f"run_mutants: {killed} killed, {survived} survived, {broken} without a verdict")
     return 0 if survived == 0 and broken == 0 else 1
