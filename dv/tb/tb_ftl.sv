@@ -1,0 +1,318 @@
+// Flash translation layer model
+module tb_ftl (
+    input  logic         clk,
+    input  logic         rst,
+    input  logic         cmd_valid,
+    output logic         cmd_ready,
+    input  logic [6:0]   cmd_tag,
+    input  logic [7:0]   cmd_opcode,
+    input  logic [31:0]  cmd_nsid,
+    input  logic [63:0]  cmd_slba,
+    input  logic [31:0]  cmd_cdw12,
+    input  logic [31:0]  cmd_cdw13,
+    input  logic [31:0]  cmd_cdw14,
+    input  logic [31:0]  cmd_cdw15,
+    input  logic [17:0]  cmd_len,
+    input  logic         h2m_tvalid,
+    output logic         h2m_tready,
+    input  logic [255:0] h2m_tdata,
+    input  logic [6:0]   h2m_tid,
+    input  logic [5:0]   h2m_tuser,
+    input  logic         h2m_tlast,
+    output logic         m2h_tvalid,
+    input  logic         m2h_tready,
+    output logic [255:0] m2h_tdata,
+    output logic [6:0]   m2h_tid,
+    output logic [4:0]   m2h_tuser,
+    output logic         m2h_tlast,
+    output logic         done_valid,
+    input  logic         done_ready,
+    output logic [6:0]   done_tag,
+    output logic [14:0]  done_status,
+    input  logic         abort_req,
+    output logic         abort_ack
+);
+  import tb_pkg::*;
+
+  typedef struct {
+    int tag;
+    bit [14:0] status;
+    longint unsigned due;
+  } done_t;
+
+  int rd_chunks[128][$];
+  int rd_tags[$];
+  bit failed_wr[128];
+  done_t done_q[$];
+
+  bit m2h_active;
+  int m2h_tag;
+  int m2h_chunk;
+  int m2h_beat;
+  int m2h_beats;
+  int m2h_send_beats;
+
+  bit h2m_active;
+  int h2m_tag;
+  int h2m_chunk;
+  int h2m_beat;
+  int h2m_mismatch;
+  longint unsigned h2m_start;
+  byte unsigned h2m_buf[4096];
+
+  bit aborting;
+  longint unsigned abort_seen;
+  done_t cur_done;
+
+  int stat_cmds;
+  int stat_m2h_pkts;
+  int stat_h2m_pkts;
+  int stat_dones;
+  int stat_flagged;
+
+  function automatic int chunk_bytes(tb_cmd c, int k);
+    int b;
+    b = c.len - k * 4096;
+    return (b > 4096) ? 4096 : b;
+  endfunction
+
+  function automatic int nchunks(tb_cmd c);
+    return (c.len + 4095) / 4096;
+  endfunction
+
+  function automatic bit chunk_has_rd_err(tb_cmd c, int k);
+    int first;
+    int last;
+    first = (c.off + k * 4096) >> 12;
+    last = (c.off + k * 4096 + chunk_bytes(c, k) - 1) >> 12;
+    for (int p = first; p <= last; p++) if (rd_err_page.exists(c.pages[p] >> 12)) return 1;
+    return 0;
+  endfunction
+
+  function automatic void push_done(int tag, bit [14:0] status);
+    done_t d;
+    d.tag = tag;
+    d.status = status;
+    d.due = cycle + $urandom_range(ftl_done_lat_max, 0);
+    done_q.push_back(d);
+    tag_cmd[tag].ftl_status = status;
+  endfunction
+
+  function automatic void drop_all();
+    for (int t = 0; t < 128; t++) begin
+      rd_chunks[t].delete();
+      failed_wr[t] = 0;
+      tag_busy[t] = 0;
+      tag_cmd[t] = null;
+    end
+    rd_tags.delete();
+    done_q.delete();
+  endfunction
+
+  function automatic bit [255:0] media_beat(tb_cmd c, int chunk, int beat);
+    bit [255:0] v;
+    longint unsigned base;
+    base = c.slba * blk_bytes() + chunk * 4096 + beat * 32;
+    for (int i = 0; i < 32; i++) v[8*i +: 8] = media_rd8(c.nsid, base + i);
+    return v;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst) begin
+      drop_all();
+      m2h_active = 0;
+      h2m_active = 0;
+      aborting = 0;
+      cmd_ready <= 1'b0;
+      h2m_tready <= 1'b0;
+      m2h_tvalid <= 1'b0;
+      m2h_tlast <= 1'b0;
+      m2h_tid <= '0;
+      m2h_tuser <= '0;
+      m2h_tdata <= '0;
+      done_valid <= 1'b0;
+      done_tag <= '0;
+      done_status <= '0;
+      abort_ack <= 1'b0;
+    end else begin
+      // take media commands
+      if (cmd_valid && cmd_ready) begin
+        tb_cmd c;
+        stat_cmds++;
+        check(!aborting, "media command during abort");
+        c = ref_media_cmd(cmd_tag, cmd_opcode, cmd_nsid, cmd_slba, cmd_cdw12, cmd_cdw13, cmd_cdw14, cmd_cdw15, cmd_len);
+        if (c != null) begin
+          failed_wr[cmd_tag] = 0;
+          if (cmd_opcode == 8'h02) begin
+            for (int k = 0; k < nchunks(c); k++) rd_chunks[cmd_tag].push_back(k);
+            rd_chunks[cmd_tag].shuffle();
+            rd_tags.push_back(cmd_tag);
+          end else if (cmd_opcode == 8'h01) begin
+            if ($urandom_range(99) < ftl_early_write_done_pct) begin
+              failed_wr[cmd_tag] = 1;
+              push_done(cmd_tag, ST_WRITE_FAULT);
+              cover_hit("ftl_early_write_done");
+            end
+          end else begin
+            push_done(cmd_tag, ($urandom_range(99) < ftl_err_pct) ? ST_WRITE_FAULT : ST_OK);
+          end
+        end
+      end
+      cmd_ready <= ($urandom_range(99) < bp_media_cmd);
+
+      // stream read chunks
+      if (m2h_tvalid && m2h_tready) begin
+        m2h_beat++;
+        if (m2h_tlast) begin
+          tb_cmd c;
+          m2h_active = 0;
+          stat_m2h_pkts++;
+          c = tag_cmd[m2h_tag];
+          if (c != null && rd_chunks[m2h_tag].size() == 0 && !aborting) begin
+            push_done(m2h_tag, ($urandom_range(99) < ftl_err_pct) ? ST_READ_FAULT : ST_OK);
+          end
+        end
+      end
+      if (!m2h_tvalid || m2h_tready) begin
+        if (!m2h_active && !aborting && rd_tags.size() > 0 && $urandom_range(99) < bp_m2h) begin
+          int i;
+          tb_cmd c;
+          i = $urandom_range(rd_tags.size() - 1);
+          m2h_tag = rd_tags[i];
+          m2h_chunk = rd_chunks[m2h_tag].pop_front();
+          if (rd_chunks[m2h_tag].size() == 0) rd_tags.delete(i);
+          c = tag_cmd[m2h_tag];
+          m2h_beats = chunk_bytes(c, m2h_chunk) / 32;
+          m2h_send_beats = m2h_beats;
+          if ($urandom_range(99) < ftl_proto_err_pct) begin
+            if (m2h_beats > 1 && $urandom_range(1)) m2h_send_beats = m2h_beats - 1;
+            else m2h_send_beats = m2h_beats + 1;
+            c.data_err = 1;
+            cover_hit("ftl_packet_length_fault");
+          end
+          if (rd_tags.size() > 1) cover_hit("m2h_tags_interleaved");
+          m2h_beat = 0;
+          m2h_active = 1;
+        end
+        if (m2h_active && $urandom_range(99) < bp_m2h) begin
+          m2h_tvalid <= 1'b1;
+          m2h_tid <= m2h_tag[6:0];
+          m2h_tuser <= m2h_chunk[4:0];
+          m2h_tlast <= (m2h_beat == m2h_send_beats - 1);
+          m2h_tdata <= media_beat(tag_cmd[m2h_tag], m2h_chunk, m2h_beat);
+        end else begin
+          m2h_tvalid <= 1'b0;
+        end
+      end
+
+      // receive write chunks
+      if (h2m_tvalid && h2m_tready) begin
+        tb_cmd c;
+        if (!h2m_active) begin
+          h2m_active = 1;
+          h2m_tag = h2m_tid;
+          h2m_chunk = h2m_tuser[4:0];
+          h2m_beat = 0;
+          h2m_mismatch = 0;
+          h2m_start = cycle;
+          if (aborting) check(cycle <= abort_seen + 2, "H2M packet started after the abort request");
+          c = tag_cmd[h2m_tag];
+          if (c == null || c.opcode != 1) begin
+            if (!aborting) fail($sformatf("H2M packet for tag %0d, no Write outstanding on it", h2m_tid));
+          end else begin
+            check(h2m_chunk == c.next_chunk, $sformatf("H2M tag %0d chunk %0d, expected chunk %0d in order", h2m_tid, h2m_chunk, c.next_chunk));
+          end
+        end
+        check(h2m_tid == h2m_tag && h2m_tuser[4:0] == h2m_chunk, "H2M tid or tuser changed inside a packet");
+        c = tag_cmd[h2m_tag];
+        if (c != null && c.opcode == 1) begin
+          for (int i = 0; i < 32; i++) begin
+            int o;
+            o = h2m_chunk * 4096 + h2m_beat * 32 + i;
+            if (o < c.len) begin
+              h2m_buf[h2m_beat * 32 + i] = h2m_tdata[8*i +: 8];
+              if (h2m_tdata[8*i +: 8] != mem_rd8(cmd_addr(c, o))) h2m_mismatch++;
+            end
+          end
+        end
+        h2m_beat++;
+        if (h2m_tlast) begin
+          h2m_active = 0;
+          stat_h2m_pkts++;
+          if (h2m_tuser[5]) begin
+            stat_flagged++;
+            cover_hit("h2m_discard_flag");
+          end
+          if (c != null && c.opcode == 1) begin
+            int nb;
+            nb = chunk_bytes(c, h2m_chunk) / 32;
+            check(h2m_beat == nb, $sformatf("H2M tag %0d chunk %0d has %0d beats, expected %0d", h2m_tag, h2m_chunk, h2m_beat, nb));
+            if (!aborting) begin
+              check(h2m_tuser[5] == chunk_has_rd_err(c, h2m_chunk),
+                    $sformatf("H2M tag %0d chunk %0d discard flag %0d, host read error %0d", h2m_tag, h2m_chunk, h2m_tuser[5], chunk_has_rd_err(c, h2m_chunk)));
+            end
+            if (!h2m_tuser[5]) begin
+              check(h2m_mismatch == 0, $sformatf("H2M tag %0d chunk %0d: %0d bytes differ from the host buffer", h2m_tag, h2m_chunk, h2m_mismatch));
+              if (!failed_wr[h2m_tag] && !aborting) begin
+                for (int k = 0; k < nb * 32; k++) media_wr8(c.nsid, c.slba * blk_bytes() + h2m_chunk * 4096 + k, h2m_buf[k]);
+              end
+            end
+            c.next_chunk = h2m_chunk + 1;
+            if (c.next_chunk == nchunks(c) && !failed_wr[h2m_tag] && !aborting) begin
+              push_done(h2m_tag, ($urandom_range(99) < ftl_err_pct) ? ST_WRITE_FAULT : ST_OK);
+            end
+          end
+        end
+      end
+      h2m_tready <= ($urandom_range(99) < bp_h2m);
+
+      // give dones in random order
+      if (done_valid && done_ready) begin
+        stat_dones++;
+        if (!aborting && tag_cmd[cur_done.tag] != null) begin
+          tag_cmd[cur_done.tag].ftl_done = 1;
+          tag_cmd[cur_done.tag].done_cycle = cycle;
+          tag_busy[cur_done.tag] = 0;
+        end
+        done_valid <= 1'b0;
+      end else if (!done_valid && !aborting && done_q.size() > 0) begin
+        int cand[$];
+        cand.delete();
+        foreach (done_q[i]) if (done_q[i].due <= cycle) cand.push_back(i);
+        if (cand.size() > 0) begin
+          int i;
+          i = cand[$urandom_range(cand.size() - 1)];
+          cur_done = done_q[i];
+          done_q.delete(i);
+          done_valid <= 1'b1;
+          done_tag <= cur_done.tag[6:0];
+          done_status <= cur_done.status;
+        end
+      end
+
+      // abort: finish packets in progress, then drop every tag
+      if (abort_req && !aborting) begin
+        if (m2h_active) cover_hit("abort_during_m2h_packet");
+        if (h2m_active) cover_hit("abort_during_h2m_packet");
+        aborting = 1;
+        abort_seen = cycle;
+      end
+      if (aborting && abort_req && !abort_ack) begin
+        if (!m2h_active && !m2h_tvalid && !h2m_active && !done_valid) begin
+          if (rd_tags.size() > 0 || done_q.size() > 0) cover_hit("abort_with_work_pending");
+          drop_all();
+          abort_ack <= 1'b1;
+        end
+      end
+      if (aborting && !abort_req && abort_ack) begin
+        abort_ack <= 1'b0;
+        aborting = 0;
+      end
+      if (aborting && !abort_req && !abort_ack) begin
+        check(0, "media_abort_req fell before the acknowledge");
+        aborting = 0;
+      end
+    end
+  end
+
+endmodule
