@@ -117,7 +117,7 @@ module rnv_cpl_checker (
     // Request side handshakes (assumptions on the tracker)
     a_creq_stable :
     assert property (@(posedge clk) disable iff (rst || ctl_clear)
-        creq_valid && !creq_ready |=> creq_valid &&
+        creq_valid && !creq_ready && !ctl_clear |=> creq_valid &&
         $stable(
         {creq_tag, creq_sqid, creq_cid, creq_status, creq_dw0, creq_deferred, creq_fw}
     ));
@@ -127,7 +127,7 @@ module rnv_cpl_checker (
     // Post handshake and one post outstanding
     a_post_stable :
     assert property (@(posedge clk) disable iff (rst || ctl_clear)
-        post_valid && !post_ready |=> post_valid && $stable(
+        post_valid && !post_ready && !ctl_clear |=> post_valid && $stable(
         {post_sqid, post_deferred}
     ));
     a_post_one :

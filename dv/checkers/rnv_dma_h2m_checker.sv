@@ -107,13 +107,13 @@ module rnv_dma_h2m_checker (
 
     a_req_stable :
     assert property (@(posedge clk) disable iff (rst || ctl_clear)
-        h2m_res_req_valid && !h2m_res_req_ready |=>
+        h2m_res_req_valid && !h2m_res_req_ready && !ctl_clear |=>
         h2m_res_req_valid && $stable(h2m_res_req_tag) && $stable(h2m_res_req_chunk));
 
     // A read may be withdrawn only by a controller reset
     a_ar_stable :
     assert property (@(posedge clk) disable iff (rst || ctl_clear)
-        data_ar_valid && !data_ar_ready |=>
+        data_ar_valid && !data_ar_ready && !ctl_clear |=>
         ctl_stop || (data_ar_valid && $stable(data_ar_addr) && $stable(data_ar_len)));
 
     a_ar_stop :

@@ -127,23 +127,23 @@ module rnv_dma_m2h_checker (
     // Handshakes hold until taken
     a_req_stable :
     assert property (@(posedge clk) disable iff (rst || ctl_clear)
-        m2h_res_req_valid && !m2h_res_req_ready |=>
+        m2h_res_req_valid && !m2h_res_req_ready && !ctl_clear |=>
         m2h_res_req_valid && $stable(m2h_res_req_tag) && $stable(m2h_res_req_chunk));
 
     a_aw_stable :
     assert property (@(posedge clk) disable iff (rst || ctl_clear)
-        m2h_aw_valid && !m2h_aw_ready |=>
+        m2h_aw_valid && !m2h_aw_ready && !ctl_clear |=>
         ctl_stop || (m2h_aw_valid && $stable(m2h_aw_addr) && $stable(m2h_aw_len) &&
         $stable(m2h_aw_tag)));
 
     a_w_stable :
     assert property (@(posedge clk) disable iff (rst || ctl_clear)
-        m2h_w_valid && !m2h_w_ready |=>
+        m2h_w_valid && !m2h_w_ready && !ctl_clear |=>
         m2h_w_valid && $stable(m2h_w_data) && $stable(m2h_w_strb) && $stable(m2h_w_last));
 
     a_done_stable :
     assert property (@(posedge clk) disable iff (rst || ctl_clear)
-        done_valid && !done_ready |=>
+        done_valid && !done_ready && !ctl_clear |=>
         done_valid && $stable(done_tag) && $stable(done_status) && $stable(done_fence));
 
     // No new address during a controller reset

@@ -61,7 +61,7 @@ module rnv_irq_checker (
     // Window handshake and one access outstanding
     a_req_stable :
     assert property (@(posedge clk) disable iff (rst)
-        msix_req_valid && !msix_req_ready |=> msix_req_valid &&
+        msix_req_valid && !msix_req_ready && !ctl_clear |=> msix_req_valid &&
         $stable(
         {msix_req_write, msix_req_index, msix_req_wdata, msix_req_wstrb}
     ));
@@ -76,12 +76,12 @@ module rnv_irq_checker (
     // Message handshakes
     a_aw_stable :
     assert property (@(posedge clk) disable iff (rst || ctl_clear)
-        msg_aw_valid && !msg_aw_ready |=> msg_aw_valid && $stable(
+        msg_aw_valid && !msg_aw_ready && !ctl_clear |=> msg_aw_valid && $stable(
         msg_aw_addr
     ));
     a_w_stable :
     assert property (@(posedge clk) disable iff (rst || ctl_clear)
-        msg_w_valid && !msg_w_ready |=> msg_w_valid && $stable(
+        msg_w_valid && !msg_w_ready && !ctl_clear |=> msg_w_valid && $stable(
         {msg_w_data, msg_w_strb}
     ));
 

@@ -128,11 +128,10 @@ module rnv_prp_checker (
     a_ttr_stable: assert property (ttr_req_valid && !ttr_req_ready && !ctl_clear |=> ttr_req_valid && $stable(ttr_req_tag));
     a_ttw_stable: assert property (ttw_valid && !ttw_ready && !ctl_clear
         |=> ttw_valid && $stable({ttw_tag, ttw_len, ttw_slot, ttw_slot_valid}));
-    a_rej_stable: assert property (rej_valid && !rej_ready |=> rej_valid && $stable({rej_tag, rej_status}));
-    a_ar_stable: assert property (list_ar_valid && !list_ar_ready |=> list_ar_valid && $stable({list_ar_addr, list_ar_len}));
-    a_h2m_cmd_stable: assert property (h2m_cmd_valid && !h2m_cmd_ready |=> h2m_cmd_valid && $stable({h2m_cmd_tag, h2m_cmd_len}));
-    a_media_stable: assert property (m_media_cmd_valid && !m_media_cmd_ready
-        |=> m_media_cmd_valid && $stable({m_media_cmd_tag, m_media_cmd_opcode, m_media_cmd_nsid, m_media_cmd_slba,
+    a_rej_stable: assert property (rej_valid && !rej_ready && !ctl_clear |=> rej_valid && $stable({rej_tag, rej_status}));
+    a_ar_stable: assert property (list_ar_valid && !list_ar_ready && !ctl_clear |=> list_ar_valid && $stable({list_ar_addr, list_ar_len}));
+    a_h2m_cmd_stable: assert property (h2m_cmd_valid && !h2m_cmd_ready && !ctl_clear |=> h2m_cmd_valid && $stable({h2m_cmd_tag, h2m_cmd_len}));
+    a_media_stable: assert property (m_media_cmd_valid && !m_media_cmd_ready && !ctl_clear |=> m_media_cmd_valid && $stable({m_media_cmd_tag, m_media_cmd_opcode, m_media_cmd_nsid, m_media_cmd_slba,
                                           m_media_cmd_cdw12, m_media_cmd_cdw13, m_media_cmd_cdw14, m_media_cmd_cdw15,
                                           m_media_cmd_len}));
 

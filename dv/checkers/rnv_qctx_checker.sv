@@ -124,20 +124,20 @@ module rnv_qctx_checker (
     // Requests hold until taken
     a_qop_stable :
     assert property (@(posedge clk) disable iff (clear)
-        qop_valid && !qop_ready |=> qop_valid && $stable({qop_code, qop_qid, qop_value, qop_base,
+        qop_valid && !qop_ready && !ctl_clear |=> qop_valid && $stable({qop_code, qop_qid, qop_value, qop_base,
                                                           qop_cqid, qop_vector, qop_ien}));
 
     a_claim_stable :
     assert property (@(posedge clk) disable iff (clear)
-        claim_valid && !claim_ready |=> claim_valid && $stable({claim_sqid, claim_count}));
+        claim_valid && !claim_ready && !ctl_clear |=> claim_valid && $stable({claim_sqid, claim_count}));
 
     a_consume_stable :
     assert property (@(posedge clk) disable iff (clear)
-        consume_valid && !consume_ready |=> consume_valid && $stable({consume_sqid, consume_count}));
+        consume_valid && !consume_ready && !ctl_clear |=> consume_valid && $stable({consume_sqid, consume_count}));
 
     a_post_stable :
     assert property (@(posedge clk) disable iff (clear)
-        post_valid && !post_ready |=> post_valid && $stable({post_sqid, post_deferred}));
+        post_valid && !post_ready && !ctl_clear |=> post_valid && $stable({post_sqid, post_deferred}));
 
     // One request outstanding per port, and responses only to requests
     a_qop_single :

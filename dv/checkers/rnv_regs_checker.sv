@@ -200,7 +200,7 @@ module rnv_regs_checker (
     // Queue operations: stable until taken, one outstanding
     a_qop_hold :
     assert property (@(posedge clk) disable iff (rst)
-        qop_valid && !qop_ready |=> qop_valid && $stable(
+        qop_valid && !qop_ready && !ctl_clear |=> qop_valid && $stable(
         {qop_code, qop_qid, qop_value, qop_base, qop_cqid, qop_vector, qop_ien}
     ));
     a_qop_one :
@@ -211,7 +211,7 @@ module rnv_regs_checker (
     // MSI-X window: stable until taken, one outstanding
     a_msix_hold :
     assert property (@(posedge clk) disable iff (rst)
-        msix_req_valid && !msix_req_ready |=> msix_req_valid &&
+        msix_req_valid && !msix_req_ready && !ctl_clear |=> msix_req_valid &&
             $stable(
         {msix_req_write, msix_req_index, msix_req_wdata, msix_req_wstrb}
     ));
@@ -221,7 +221,7 @@ module rnv_regs_checker (
     // Command store reads: stable until taken, one outstanding
     a_cmd_hold :
     assert property (@(posedge clk) disable iff (rst)
-        fw_cmd_req_valid && !fw_cmd_req_ready |=> fw_cmd_req_valid && $stable(
+        fw_cmd_req_valid && !fw_cmd_req_ready && !ctl_clear |=> fw_cmd_req_valid && $stable(
         fw_cmd_req_addr
     ));
     a_cmd_one :

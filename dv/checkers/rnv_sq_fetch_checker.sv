@@ -83,7 +83,7 @@ module rnv_sq_fetch_checker (
     // Handshakes hold until taken
     a_claim_stable :
     assert property (@(posedge clk) disable iff (rst || ctl_clear)
-        claim_valid && !claim_ready |=> claim_valid && $stable(
+        claim_valid && !claim_ready && !ctl_clear |=> claim_valid && $stable(
         claim_sqid
     ) && $stable(
         claim_count
@@ -91,7 +91,7 @@ module rnv_sq_fetch_checker (
 
     a_consume_stable :
     assert property (@(posedge clk) disable iff (rst || ctl_clear)
-        consume_valid && !consume_ready |=>
+        consume_valid && !consume_ready && !ctl_clear |=>
         consume_valid && $stable(
         consume_sqid
     ) && $stable(
@@ -100,7 +100,7 @@ module rnv_sq_fetch_checker (
 
     a_ar_stable :
     assert property (@(posedge clk) disable iff (rst || ctl_clear)
-        fetch_ar_valid && !fetch_ar_ready |=>
+        fetch_ar_valid && !fetch_ar_ready && !ctl_clear |=>
         fetch_ar_valid && $stable(
         fetch_ar_addr
     ) && $stable(
