@@ -1395,7 +1395,13 @@
       "msix":         test_msix();
       "bus_master":   test_bus_master();
       "shutdown":     test_shutdown();
-      default:        fail($sformatf("unknown test %s", name));
+      default: begin
+        bit found;
+        found = 1'b0;
+        run_review_test(name, found);
+        if (!found) run_modes_test(name, found);
+        if (!found) fail($sformatf("unknown test %s", name));
+      end
     endcase
     final_checks();
   endtask

@@ -314,6 +314,8 @@ module tb_top;
 
 `include "tb_host.svh"
 `include "tb_tests.svh"
+`include "tb_tests_review.svh"
+`include "tb_tests_modes.svh"
 
   // Final report, exactly one result line
   task automatic report();

@@ -1,0 +1,8 @@
+// Directed tests of interrupts, resets and mode changes
+
+  task automatic run_modes_test(string name, output bit found);
+    found = 1'b1;
+    case (name)
+      default: found = 1'b0;
+    endcase
+  endtask

@@ -1,0 +1,8 @@
+// Directed tests of the design-review cases
+
+  task automatic run_review_test(string name, output bit found);
+    found = 1'b1;
+    case (name)
+      default: found = 1'b0;
+    endcase
+  endtask
