@@ -54,6 +54,25 @@ def make_copy(root, work, row):
     return ""
 
 
+def prove_equivalent(root, work, row):
+    """Run the row's eqy proof, if it has one, against this mutated copy"""
+    script = os.path.join(root, "dv", "mutants", "equiv", row["id"] + ".eqy")
+    if not os.path.exists(script):
+        return False
+    with open(script) as handle:
+        text = handle.read().replace(f"build/mutants/{row['id']}/rtl/", os.path.join(work, "rtl") + "/")
+    local = os.path.join(work, row["id"] + ".eqy")
+    with open(local, "w") as handle:
+        handle.write(text)
+    environment = dict(os.environ, TMPDIR="/tmp")
+    done = subprocess.run(["eqy", "-f", "-d", os.path.join(work, "equiv"), local], cwd=root,
+                          stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                          errors="replace", env=environment)
+    with open(os.path.join(work, "equiv.log"), "w") as handle:
+        handle.write(done.stdout)
+    return done.returncode == 0 and "DONE (PASS" in done.stdout
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/mutants.csv")
@@ -97,21 +116,25 @@ def main():
         result = run_tests.run_row(test, template, os.path.join(work, "log"), args.timeout, cwd=work)
         _, ok, reason, _, _, seconds, _ = result
         if ok:
+            if prove_equivalent(root, work, row):
+                return row, "equivalent", "eqy proof passes", seconds
             return row, ("WAIVED" if row["id"] in waived else "SURVIVED"), reason, seconds
         if reason == "exit code -1":
             return row, "NO VERDICT", "wall-clock time-out", seconds
         return row, "killed", reason, seconds
 
-    killed = survived = broken = 0
+    killed = survived = broken = equivalent = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, verdict, reason, seconds in pool.map(run_one, rows):
             killed += verdict == "killed"
+            equivalent += verdict == "equivalent"
             survived += verdict == "SURVIVED"
             broken += verdict == "NO VERDICT"
             print(f"{row['id']}  {row['unit']:9s} {row['test']:24s} {verdict:10s} {reason}  {seconds:5.1f} s",
                   flush=True)
 
-    print(f"run_mutants: {killed} killed, {survived} survived, {broken} without a verdict")
+    print(f"run_mutants: {killed} killed, {equivalent} proved equivalent, {survived} survived, "
+          f"{broken} without a verdict")
     return 0 if survived == 0 and broken == 0 else 1
 
 
