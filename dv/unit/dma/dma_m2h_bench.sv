@@ -702,6 +702,17 @@ module dma_m2h_bench (
         check(missing == 0, $sformatf("stop: %0d bytes of issued bursts never written", missing));
     endtask
 
+    // Compare the idle report with the bench's own view of the port for a few cycles
+    task automatic check_idle(input string what);
+        repeat (4) begin
+            @(posedge clk);
+            check(m2h_idle == (pkt_id.size() == 0 && src_beat == 0 && !s_axis_m2h_tvalid &&
+                               wr_addr.size() == 0),
+                  $sformatf("%s: idle report %0d with %0d packets queued", what, m2h_idle,
+                            pkt_id.size()));
+        end
+    endtask
+
     task automatic run_batch(input string what, input int count, input int big_pct);
         make_batch(count, big_pct, bad_pct);
         $display("m2h: %s, %0d commands, %0d packets", what, count, pkt_id.size());
@@ -729,6 +740,7 @@ module dma_m2h_bench (
         repeat (5) @(posedge clk);
         rst <= 0;
         @(posedge clk);
+        check_idle("after reset");
 
         // Random Reads with early, late and misplaced packets
         run_batch("mixed lengths and offsets", 60, 50);
@@ -848,6 +860,7 @@ module dma_m2h_bench (
             flush_model();
             batch_first = next_id;
             @(posedge clk);
+            check_idle("after controller reset");
             ctl_stop <= 0;
             stop_mode = 0;
             aw_ready_pct = 80;

@@ -124,6 +124,8 @@ module tb_irq;
     int      fires_at_once = 0;
     int      messages = 0;
     int      pba_checks = 0;
+    int      evt_force = -1;
+    int      sent_order        [     $];
 
     function automatic bit [31:0] merge(input bit [31:0] old, input bit [31:0] data,
                                         input bit [3:0] strb);
@@ -244,6 +246,7 @@ module tb_irq;
                         $sformatf("message address %h for vector %0d", msg_aw_addr, v));
                     sent[v] = 1;
                     messages++;
+                    sent_order.push_back(v);
                 end
             end
             if (msg_w_valid && msg_w_ready) begin
@@ -346,8 +349,14 @@ module tb_irq;
             end
 
             // Completion events and sink readiness
-            irq_evt_valid  <= ($urandom_range(0, 99) < evt_pct);
-            irq_evt_vector <= ($urandom_range(0, 3) == 0) ? 0 : $urandom_range(0, NV - 1);
+            if (evt_force >= 0) begin
+                irq_evt_valid  <= 1'b1;
+                irq_evt_vector <= evt_force[`RNV_VEC_W-1:0];
+                evt_force = -1;
+            end else begin
+                irq_evt_valid  <= ($urandom_range(0, 99) < evt_pct);
+                irq_evt_vector <= ($urandom_range(0, 3) == 0) ? 0 : $urandom_range(0, NV - 1);
+            end
             msg_aw_ready   <= !sink_stop && ($urandom_range(0, 99) < sink_pct);
             msg_w_ready    <= !sink_stop && ($urandom_range(0, 99) < sink_pct);
         end
@@ -421,6 +430,37 @@ module tb_irq;
             wait_accesses();
         end
     endtask
+
+    // Fire one vector with a single event
+    task automatic fire_vector(input int v);
+        @(negedge clk);
+        evt_force = v;
+        @(negedge clk);
+        while (evt_force >= 0) @(negedge clk);
+    endtask
+
+    // Order in which a round-robin pick from a cleared pointer sends the given vectors
+    function automatic void rr_order(input bit pend[0:NV-1], output int order[$]);
+        int last;
+        bit left[0:NV-1];
+        last = -1;
+        left = pend;
+        order.delete();
+        forever begin
+            int pick;
+            pick = -1;
+            for (int step = 1; step <= NV && pick < 0; step++) begin
+                int v;
+                v = (last + step) % NV;
+                if (last < 0) v = step - 1;
+                if (left[v]) pick = v;
+            end
+            if (pick < 0) break;
+            order.push_back(pick);
+            left[pick] = 0;
+            last = pick;
+        end
+    endfunction
 
     // Run the phases
     initial begin
@@ -544,6 +584,48 @@ module tb_irq;
         sink_stop = 0;
         poll_pba(2);
         read_all();
+
+        // The clear restarts the round-robin pointer at vector 0
+        $display("tb_irq: message order after a clear, %0d passed so far", passed);
+        begin
+            automatic logic [NV-1:0] saved_disable = cfg_coal_disable;
+            bit   pend[0:NV-1];
+            int   want[$];
+            int   guard;
+            for (int v = 0; v < NV; v++) set_mask(v, 0);
+            wait_accesses();
+            cfg_coal_disable = {NV{1'b1}};
+            fire_vector(20);
+            guard = 0;
+            while ((m_pending[20] || msg_aw_valid) && guard < 2000) begin
+                @(posedge clk);
+                guard++;
+            end
+            check(!m_pending[20], "vector 20 sent before the clear");
+            @(negedge clk);
+            ctl_clear = 1;
+            @(negedge clk);
+            ctl_clear = 0;
+            msix_function_mask = 1;
+            fire_vector(3);
+            fire_vector(30);
+            fire_vector(11);
+            fire_vector(25);
+            repeat (4) @(negedge clk);
+            for (int v = 0; v < NV; v++) pend[v] = m_pending[v];
+            check(pend[3] && pend[11] && pend[25] && pend[30], "four vectors pending under the function mask");
+            rr_order(pend, want);
+            sent_order.delete();
+            msix_function_mask = 0;
+            guard = 0;
+            while (sent_order.size() < want.size() && guard < 5000) begin
+                @(posedge clk);
+                guard++;
+            end
+            check(sent_order == want, $sformatf("messages after the clear in order %p, expected %p",
+                                                sent_order, want));
+            cfg_coal_disable = saved_disable;
+        end
 
         // Reset input under traffic, then an access in the first cycle after it
         $display("tb_irq: reset input, %0d passed so far", passed);

@@ -1063,6 +1063,32 @@ module tb_prp;
             for (int i = 0; i < 8; i++) issue(chance(50) ? 8'h01 : 8'h02, urange(0, 15), 0, 0, INJ_NONE);
             drain("after clear with reads in flight");
         end
+
+        // Clear while a table read taken on its second try is in flight
+        $display("[prp] clear with a retried table read in flight");
+        for (int round = 0; round < 4; round++) begin
+            automatic int saved_pct_ttr = pct_ttr;
+            cmd_lat_min = 6; cmd_lat_max = 6; ttr_lat_min = 60; ttr_lat_max = 60;
+            pct_ttr = 0;
+            @(negedge clk);
+            for (int i = 0; i < 8; i++) issue(chance(50) ? 8'h01 : 8'h02, urange(0, 15), 0, 0, INJ_NONE);
+            while (!ttr_req_valid) @(negedge clk);
+            repeat (urange(1, 4)) @(negedge clk);
+            check(ttr_req_valid && !ttr_req_ready && !ttr_busy, "table read waits for ready");
+            pct_ttr = 100;
+            while (!ttr_busy) @(negedge clk);
+            repeat (round) @(negedge clk);
+            ctl_stop = 1'b1;
+            @(negedge clk);
+            ctl_clear = 1'b1;
+            @(negedge clk);
+            ctl_clear = 1'b0;
+            reset_books();
+            ctl_stop = 1'b0;
+            pct_ttr = saved_pct_ttr;
+            for (int i = 0; i < 8; i++) issue(chance(50) ? 8'h01 : 8'h02, urange(0, 15), 0, 0, INJ_NONE);
+            drain("after clear with a retried table read in flight");
+        end
         set_timing(1'b0);
 
         // Reset in mid-traffic, then a dispatch in the first cycle after it

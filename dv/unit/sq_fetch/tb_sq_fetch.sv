@@ -145,6 +145,8 @@ module tb_sq_fetch;
     int                claim_latency_min;
     int                claim_latency_span;
     bit                claim_always_ready;
+    int                zero_grants_forced;
+    int                zero_grants_seen;
 
     // Host rings as the store sees them
     logic     [  51:0] ring_base             [NQ];
@@ -252,7 +254,8 @@ module tb_sq_fetch;
                 if (claim_timer <= 0) begin
                     automatic int q = claim_handshake_sqid;
                     automatic int grant = 0;
-                    automatic int credit = ($urandom % 100 < credit_cut_percent) ? $urandom % 4 : 4;
+                    automatic int credit = (zero_grants_forced > 0) ? 0 :
+                                           (($urandom % 100 < credit_cut_percent) ? $urandom % 4 : 4);
                     automatic
                     logic [63:0]
                     address = {ring_base[q], 12'd0} + 64'(ring_fetch[q]) * 64;
@@ -296,6 +299,10 @@ module tb_sq_fetch;
                     end
                     if (grant == 0) begin
                         ref_open = 0;
+                        zero_grants_seen++;
+                    end
+                    if (zero_grants_forced > 0) begin
+                        zero_grants_forced--;
                     end
                     unrsv_expect = claim_handshake_count - grant;
                     claim_busy   = 0;
@@ -702,6 +709,53 @@ module tb_sq_fetch;
         claim_always_ready = 0;
     endtask
 
+    // Zero grant in the middle of a burst on the only busy SQ
+    task automatic zero_grant_phase();
+        int claims_before;
+        int zeros_before;
+        int bursts_before;
+        $display("phase zero_grant: a zero grant ends the burst of the only busy SQ");
+        cfg_arb_burst <= 3'd3;
+        pool_size          = 16;
+        error_per_mille    = 0;
+        credit_cut_percent = 0;
+        make_rings(0, 0);
+        ring_valid[7] = 1;
+        ring_size[7]  = 256;
+        ring_tail[7]  = 0;
+        ring_fetch[7] = 0;
+        ring_head[7]  = 0;
+        repeat (20) @(posedge clk);
+
+        // Take six of the eight commands, leaving two in the burst
+        bursts_before = bursts_seen;
+        ring_tail[7] = 6;
+        while (!all_quiet() || !rings_drained() || busy != 0) @(posedge clk);
+        repeat (10) @(posedge clk);
+        check(bursts_seen == bursts_before + 1 && ref_open && ref_left == 2, $sformatf(
+              "zero_grant: one open burst with 2 commands left, saw %0d bursts, open %0d, left %0d",
+              bursts_seen - bursts_before, ref_open, ref_left));
+
+        // Answer the next claim with no entries, then let the SQ return
+        zeros_before = zero_grants_seen;
+        zero_grants_forced = 1;
+        ring_tail[7] = 12;
+        while (zero_grants_seen == zeros_before) @(posedge clk);
+        check(!ref_open, "zero_grant: the reference burst closed");
+        bursts_before = bursts_seen;
+        claims_before = claims_seen;
+        while (claims_seen == claims_before) @(posedge clk);
+        check(bursts_seen == bursts_before + 1 && ref_current == 7, $sformatf(
+              "zero_grant: the next claim opens a new burst on SQ 7, saw %0d bursts on SQ %0d",
+              bursts_seen - bursts_before, ref_current));
+        while (!all_quiet() || !rings_drained()) @(posedge clk);
+        repeat (20) @(posedge clk);
+        check(reserved == 0, "zero_grant: no reservation left");
+        $display("phase zero_grant: %0d claims, %0d passed so far", claims_seen - claims_before,
+                 passed);
+        clear_unit();
+    endtask
+
     initial begin
         cfg_arb_burst      = 3'd7;
         pool_size          = 16;
@@ -716,6 +770,8 @@ module tb_sq_fetch;
         ref_open           = 0;
         fatal_seen         = 0;
         error_injected     = 0;
+        zero_grants_forced = 0;
+        zero_grants_seen   = 0;
         make_rings(0, 0);
         repeat (5) @(posedge clk);
         rst <= 1'b0;
@@ -755,6 +811,7 @@ module tb_sq_fetch;
         error_injected = 0;
         make_rings(0, 0);
         run_phase("after_reset", 4, 12, 0, 10, 0, 0, 2000);
+        zero_grant_phase();
 
         $display("%0d claims, %0d bursts checked", claims_seen, bursts_seen);
         $display("%0d passed, %0d failed", passed, failed);
