@@ -8,8 +8,15 @@ BUILD      := $(ROOT)/build/syn
 SYN_OUT    := $(BUILD)/synth
 PNR_WORK   := $(BUILD)/pnr
 GLS_OUT    := $(BUILD)/netlist
+PNR_FINAL  := $(PNR_WORK)/results/asap7/rnv/base/6_final.v
+EQUIV_SYNTH_OUT := $(BUILD)/equiv-synth
+EQUIV_ROUTE_OUT := $(BUILD)/equiv-route
+TEST_OUT   := $(BUILD)/netlist-test
+EQUIV_BUDGET_S ?= 1800
+NETLIST_TEST ?= four_slot
 CONFIG     := $(CURDIR)/config.mk
 JOBS       ?= $(shell nproc)
+EQUIV_SCRIPT := tools/equiv.sh
 
 export TMPDIR := /tmp
 
@@ -22,7 +29,7 @@ PLATFORM_DIR := $(FLOW_HOME)/platforms/asap7
 # Read a setting as the layout sees it
 setting = $(shell $(MAKE) --no-print-directory -s -f $(CURDIR)/platform.mk DESIGN_CONFIG=$(CONFIG) PLATFORM_DIR=$(PLATFORM_DIR) print-$(1))
 
-.PHONY: synth report pnr pnr-report wiring netlist-check clean
+.PHONY: synth report pnr pnr-report wiring netlist-check equiv-synth equiv-route netlist-test clean
 
 # Full design at the slow corner, macros last
 synth:
@@ -82,6 +89,54 @@ netlist-check: $(SYN_OUT)/synth.v
 	  dv/netlist/tb_netlist_reset.sv --top tb_netlist_reset \
 	  > $(GLS_OUT)/sim.log 2>&1; status=$$?; cat $(GLS_OUT)/sim.log; \
 	  if [ $$status -ne 0 ]; then echo "netlist: failed"; exit 1; fi
+
+# Settings shared by both equivalence checks
+EQUIV_ENV = TMPDIR=/tmp \
+	EQUIV_ROOT=$(ROOT) \
+	EQUIV_TOP=rnv_top \
+	EQUIV_FILELIST=rtl/rnv.f \
+	EQUIV_DEFINES=RNV_MACROS \
+	EQUIV_LIBS="$(call setting,WC_LIB_FILES)" \
+	EQUIV_BUDGET_S=$(EQUIV_BUDGET_S) \
+	SYNTH_TOOL="$(SYNTH_TOOL)" \
+	EQUIV_TOOL="$(EQUIV_TOOL)"
+
+# Synthesized netlist against the RTL
+equiv-synth: $(SYN_OUT)/synth.v
+	@echo "equiv: synthesized netlist against the RTL, work in $(EQUIV_SYNTH_OUT)"
+	$(EQUIV_ENV) \
+	EQUIV_NETLIST=$(SYN_OUT)/synth.v \
+	EQUIV_HINTS=$(SYN_OUT)/stages \
+	$(ROOT)/$(EQUIV_SCRIPT) $(EQUIV_SYNTH_OUT)
+
+# Routed netlist against the RTL
+equiv-route: $(PNR_FINAL)
+	@echo "equiv: routed netlist against the RTL, work in $(EQUIV_ROUTE_OUT)"
+	$(EQUIV_ENV) \
+	EQUIV_NETLIST=$(PNR_FINAL) \
+	EQUIV_HINTS="$(SYN_OUT)/stages" \
+	$(ROOT)/$(EQUIV_SCRIPT) $(EQUIV_ROUTE_OUT)
+
+$(PNR_FINAL):
+	$(MAKE) pnr
+
+# One top-level test on the synthesized netlist, with the port checker alone
+netlist-test: $(SYN_OUT)/synth.v
+	@mkdir -p $(TEST_OUT)
+	@echo "netlist: top-level test $(NETLIST_TEST) on the synthesized netlist"
+	cd $(ROOT) && { \
+	  grep '^+incdir' dv/tb/tb.f; \
+	  ls $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v $(PLATFORM_DIR)/verilog/stdcell/empty.v; \
+	  echo "-f dv/models/macros.f"; \
+	  echo "$(SYN_OUT)/synth.v"; \
+	  grep -v -e '^+incdir' -e '^-f rtl/rnv.f$$' -e '^dv/checkers/' dv/tb/tb.f; \
+	  grep '^dv/checkers/rnv_top_checker.sv$$' dv/tb/tb.f; \
+	} > $(TEST_OUT)/tb.f
+	cd $(ROOT) && $(SIM_NETLIST_CMD) $(SIM_NETLIST_FLAGS) -f $(TEST_OUT)/tb.f --top tb_top \
+	  +TEST=$(NETLIST_TEST) > $(TEST_OUT)/sim.log 2>&1; status=$$?; tail -12 $(TEST_OUT)/sim.log; \
+	  if [ $$status -ne 0 ] || ! grep -q '^[1-9][0-9]* passed, 0 failed$$' $(TEST_OUT)/sim.log; then \
+	    echo "netlist: test $(NETLIST_TEST) failed, see $(TEST_OUT)/sim.log"; exit 1; fi
+	@echo "netlist: test $(NETLIST_TEST) passed"
 
 clean:
 	rm -rf $(BUILD)
