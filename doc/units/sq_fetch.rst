@@ -17,13 +17,15 @@ SQ for a burst of up to 2^AB commands (AB is ``cfg_arb_burst``, sampled when the
 burst starts; 7 means no limit). The burst ends, and the arbiter picks again
 starting after the current SQ, when any of these holds:
 
-* the SQ is no longer eligible;
 * 2^AB commands have been granted in the burst;
 * a claim was granted no entries.
 
-The last rule keeps the unit from claiming the same SQ again while the store's
-flags catch up. If the current SQ is the only eligible one, the arbiter picks it
-again and a new burst starts.
+While the current SQ is not eligible, the arbiter picks another SQ and that SQ's
+burst replaces it. An SQ that becomes eligible again before any other claim was
+started keeps the rest of its burst. The zero-grant rule keeps the unit from
+claiming the same SQ again while the store's flags catch up. If the current SQ is
+the only eligible one when its burst ends, the arbiter picks it again and a new
+burst starts.
 
 Claim size
 ----------
