@@ -293,6 +293,11 @@ dword   contents
 The phase tag is 1 on the first pass through a new CQ and inverts at each wrap.
 The host never clears entries, and the block never reads them.
 
+SQHD frees SQ slots, not commands. A slot that SQHD has passed can be refilled
+while the command that was fetched from it is still executing, so a CID stays in
+use until its own completion has been consumed, and host software must not derive
+CIDs from slot indexes. The ring protocol model found this with a host that did.
+
 Interrupts
 ~~~~~~~~~~
 
