@@ -61,6 +61,7 @@ module rnv_tracker_checker (
     input wire [`RNV_TAG_W-1:0]      done_tag,
     input wire [`RNV_STATUS_W-1:0]   done_status,
     input wire [`RNV_WR_CNT_W-1:0]   done_fence,
+    input wire [`RNV_WR_CNT_W-1:0]   wr_ack_count,
     input wire                       wr_err_valid,
     input wire [`RNV_TAG_W-1:0]      wr_err_tag,
     input wire                       h2m_err_valid,
@@ -251,10 +252,16 @@ module rnv_tracker_checker (
         ctl_stop |-> !dq_pop);
 
     // Fence FIFO order and bounds
+    // Fences are compared modulo 256, so order is checked only between fences that
+    // share the FIFO, and a new fence may lead the acknowledge count by at most the
+    // write unit's outstanding limit, which keeps the release compare in range.
     wire [CNT_W-1:0] fence_step = done_fence - last_fence;
+    wire [CNT_W-1:0] fence_lead = done_fence - wr_ack_count;
 
     a_fence_monotonic: assert property (@(posedge clk) disable iff (rst)
-        done_valid && done_ready && fence_seen |-> !fence_step[CNT_W-1]);
+        done_valid && done_ready && fence_seen && fence_count != 4'd0 |-> !fence_step[CNT_W-1]);
+    a_fence_lead: assert property (@(posedge clk) disable iff (rst)
+        done_valid && done_ready |-> fence_lead <= 8'd16 || fence_lead[CNT_W-1]);
     a_fence_underflow: assert property (@(posedge clk) disable iff (rst)
         fence_pop |-> fence_out_valid);
     a_fence_bound: assert property (@(posedge clk) disable iff (rst)
