@@ -2,8 +2,10 @@
 `ifndef RNV_DEFS_VH
 `define RNV_DEFS_VH
 
-// Queues
+// Queues (the proofs override the sizes marked with ifndef)
+`ifndef RNV_NUM_Q
 `define RNV_NUM_Q        33
+`endif
 `define RNV_QID_W        6
 `define RNV_QPTR_W       10
 `define RNV_QSIZE_MAX    1024
@@ -16,8 +18,12 @@
 `define RNV_BUSY_CNT_W   8
 
 // Host bus
+`ifndef RNV_ADDR_W
 `define RNV_ADDR_W       64
+`endif
+`ifndef RNV_PAGE_W
 `define RNV_PAGE_W       52
+`endif
 `define RNV_DATA_W       256
 `define RNV_STRB_W       32
 `define RNV_AXI_ID_W     2
