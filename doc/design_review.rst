@@ -5,8 +5,8 @@ The architecture was reviewed before any RTL was written by working concrete
 cases through it: operations meeting on one queue, full queues, errors and resets
 in mid-operation, and the latency and area budgets. A second review of the plan
 added the rows marked S. Each row gives the failing case, its severity, the fix in
-the design and what covers it now. "Planned" in the last column means the test is
-in the test plan but is not yet in the regression; doc/known_issues.rst lists it.
+the design and what covers it now: top-level tests by name, unit tests, proofs and
+the protocol models.
 
 .. list-table::
    :header-rows: 1
@@ -24,15 +24,14 @@ in the test plan but is not yet in the regression; doc/known_issues.rst lists it
      - critical
      - Post lowers the SQ outstanding count. Delete SQ only marks the queue
        deleting; it finishes at the post that brings the count to zero.
-     - qctx unit test (delete finishing at the last post); top-level delete under
-       traffic planned
+     - ``sq_delete``; qctx unit test (delete finishing at the last post)
    * - R2
      - A 12 KiB Read with PRP2 at list offset 0xFF0 followed the entry at 0xFF8 as
        a chain pointer, although it was data, and wrote 4 KiB to a wrong address.
      - critical
      - The last entry of a list page is a pointer only when more than one list
        entry remains.
-     - prp unit test (list at 0xFF0, 128 KiB at 0xF00, list crossing a page)
+     - ``prp_list``, ``corner_prp_pool``; prp unit test
    * - R3
      - An FTL packet ending early, or a controller reset mid-packet, left an issued
        AW owing beats, which hung every later write on the single ID.
@@ -40,109 +39,125 @@ in the test plan but is not yet in the regression; doc/known_issues.rst lists it
      - Early bursts close with zero-strobe beats, extra beats are dropped up to
        TLAST, both are reported; the FTL finishes a started packet before it
        acknowledges an abort; H2M finishes its packet with filler and sinks the rest.
-     - dma unit test (early and late TLAST)
+     - ``ftl_errors``, ``ctrl_reset``, ``reset_stress``; dma unit test
    * - R4
      - SQ 1 on an unreaped 2-entry CQ parked 128 finished commands, so no other SQ
        could get a tag.
      - major
      - Claim grants entries only against free CQ slots not already promised, so a
        full CQ stalls fetch of its own SQs and holds no tags.
-     - qctx unit test (claim credit); top-level full-CQ test planned
+     - ``cq_full``, ``corner_cq_credit``, ``corner_shared_cq_full``
    * - R5
      - A park list split over two memories lost a tag appended during a drain.
      - critical
      - No longer applies: parking was removed with R4.
-     - formal proof of one completion per fetched command (planned)
+     - formal proof of one entry per fetched command (``make formal``); the
+       reference model's exactly-once check in every top-level test
    * - R6
      - An error response on the last data write of a Read marked the tag after the
        completion had already read it, so the Read completed with success.
      - critical
      - The tag error vector is in flops, set in the cycle the acknowledged count
        advances.
-     - tracker unit test (error bit before fence release)
+     - ``data_errors`` (write error on Read data at minimum B latency); tracker
+       unit test; completion-path model
    * - R7
      - A parked firmware completion had nowhere to keep DW0.
      - major
      - No longer applies after R4; DW0 travels with the firmware's request.
-     - top-level admin test (Get Features DW0)
+     - ``admin_path``, ``aer_small_cq`` (DW0 checked by the reference model)
    * - R8
      - The CQ id sat in the SQ word, so post waited for the SQ read; with every
        arbiter counted the completion took 13 to 15 cycles.
      - major
      - The CQ id of each SQ is in flops, so post starts with the CQ words.
-     - completion-latency measurement planned
+     - ``perf`` (completion latency when idle)
    * - R9
      - After the reset input alone, stale read beats arrived as admin commands and
        stale B responses advanced the acknowledged count.
      - major
      - The AXI bridge and FTL ports must share the block's reset; the interface
        specification states it.
-     - reset-in-traffic test planned
+     - ``hw_reset``, ``reset_stress``
    * - R10
      - The PRP pool took one entry a cycle, so a 32-entry list stalled the shared
        read channel for 32 cycles.
      - minor
      - A one-beat staging register; the read channel waits only on back-to-back
        list beats.
-     - prp unit test (back-to-back list beats)
+     - ``corner_prp_pool`` (128 KiB back to back); prp unit test
    * - R11
      - Half-rate streaming behind a registered ready, or a ready path from port to
        port.
      - minor
      - One skid buffer per direction.
-     - throughput test and synthesis timing planned
+     - ``perf`` (throughput); ``make synth`` and ``make pnr`` timing
    * - R12
      - A head doorbell re-armed a vector while an entry was posted but not yet
        written, so the message could pass its entry.
      - minor
      - No re-arm; only posted and granted entries count.
-     - host model check of every MSI-X message
+     - ``msix``, ``coalesce_time``; the write monitor's check of every message
    * - R13
      - An outstanding Asynchronous Event Request took the only credit of a 2-entry
        admin CQ, so no other admin command was fetched.
      - major
      - Firmware defers the request, returning its credit; its later post takes a
        slot or reports busy.
-     - qctx unit test (defer); top-level test planned
+     - ``aer_small_cq``, ``review_defer_unblocks``
    * - S1
      - A Write that the FTL failed early freed its tag while H2M still had reads
        outstanding, so a new Write in the same tag could receive the old data.
      - critical
      - M2H holds the done of a Write until H2M has sent its last beat
        (``h2m_open``); the FTL keeps accepting and discarding the rest.
-     - dma unit test (done held while open)
+     - ``review_early_write_done``, ``ftl_errors``; dma unit test
    * - S2
      - A host read error on Write data reached flash as good data, because the
        stream had no error marking.
      - major
      - ``tuser[5]`` on the ``tlast`` beat flags the chunk, and the FTL keeps the
        old data.
-     - dma unit test (error flag)
+     - ``review_h2m_read_error``
    * - S3
      - CSTS.RDY fell while firmware was still writing an Identify buffer, and a
        create in progress could leave a stale queue valid.
      - major
      - Controller reset also waits for firmware's RESET_ACK, given after it has
        stopped its transfers and queue operations.
-     - regs unit test (reset waits for every condition)
+     - ``review_reset_waits_fw``; regs unit test
    * - S4
      - Deferring a command returned CQ credit but left the CQ blocked, and a CQ
        deleted while blocked stayed blocked when recreated, so fetch stopped.
      - major
      - Defer and create CQ clear the credit-blocked flag.
-     - qctx unit test (defer and create unblock)
+     - ``review_defer_unblocks``; qctx unit test
    * - S5
      - A completion posted before its own consume carried an SQHD that left a
        one-command SQ looking full for good.
      - major
      - The tracker dispatches a command only after the consume covering it has
        been performed.
-     - tracker unit test (dispatch waits for consume); SQHD checked by the
-       reference model
+     - ``review_sqhd_covers``; SQHD checked by the reference model in every
+       test
    * - S6
      - Bus mastering disabled during a Write, then CC.EN cleared, left H2M's packet
        waiting for a read that could never be issued, so the reset never ended.
      - major
      - During a controller reset H2M issues no new read and finishes its packet
        with filler beats flagged as errors.
-     - dma unit test (stop with reads not issued)
+     - ``review_bme_then_reset``
+   * - G1
+     - Named but not worked in the first review: the outcome of an error response
+       to an SQ fetch read or to a PRP list read.
+     - major
+     - A fetch read error is fatal (CSTS.CFS and event 6); a list read error
+       completes the command with Data Transfer Error.
+     - ``data_errors`` (fetch error); prp unit test (list read error)
+   * - G2
+     - Named but not worked in the first review: shutdown reaching SHST = 10 while
+       Writes are still at the FTL.
+     - major
+     - SHST becomes 10 only when firmware writes SHUTDOWN_DONE, which it does after
+       every outstanding command has completed.
+     - ``shutdown``, ``shutdown_writes``
