@@ -26,7 +26,7 @@ export TMPDIR := /tmp
 all: check
 
 # Everything CI runs, as the README's test command
-check: lint elab mutants test
+check: lint elab formal mutants test
 
 # Lint every shipped build
 lint: lint-verilator lint-slang

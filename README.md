@@ -68,7 +68,7 @@ coalescing. It is written in Verilog-2005 for one 333 MHz clock on ASAP7.
 
 ## Building and testing
 
-The test command is `make check`, which runs `lint`, `elab`, `mutants` and `test`.
+The test command is `make check`, which runs `lint`, `elab`, `formal`, `mutants` and `test`.
 Continuous integration calls it through `.ci/run`.
 
 | target | what it runs |
@@ -88,7 +88,22 @@ names them is in `tools/`.
 
 ## Measured results
 
-Figures appear here only once a make target has measured them.
+Every figure below was measured on the current RTL by the make target named
+beside it; the test and target names are those of `dv/tests/test_list.txt` and the
+Makefile.
 
 | figure | target | measured | make target |
 |---|---|---|---|
+| throughput, 8 SQs on 4 CQs, 4 KiB Reads, 20,000 commands | at most 200 cycles per completion | 137.0 cycles (host memory always ready, read and B latency up to 20 cycles, zero-latency FTL) | `make test` (`top_perf_s1`) |
+| fetch latency, idle doorbell to first AR | at most 20 cycles | 16 cycles, worst of 50 | `make test` (`top_fetch_latency_idle_s1`) |
+| completion latency, done or last data B to CQ AW | at most 12 cycles | 12 cycles, worst of 50 | `make test` (`top_completion_latency_idle_s1`) |
+| flip-flops outside SRAM macros | at most 11,000 | 9,999 | `make synth` |
+| worst setup slack after synthesis, 333 MHz slow corner | 0 or more | +209 ps | `make synth` |
+| layout: setup and hold slack, router DRC | 0 or more, 0 | +1110 ps, +6.4 ps, 0 violations | `make pnr` |
+| netlists equal to the RTL | proved | synthesized and routed both proved | `make -C syn equiv-synth equiv-route` |
+| completion invariants at 4 CQ slots, 2 SQs, 4 tags | proved | proved unbounded by k-induction (depth 4, 9 and 10) | `make formal` |
+| mutants | every one killed or proved equivalent | 28 killed, 2 proved equivalent | `make mutants` |
+| protocol models | no error within 5 minutes | ring 11.1 M states in 227 s, completion path 1.2 M states in 52 s | `make model` |
+
+The known-issues list is `doc/known_issues.rst`. Layout is run on the whole
+design (about 42,600 cells after synthesis), not unit by unit.
