@@ -37,9 +37,9 @@ write monitor      Sees every host write in arrival order. A CQ write must go to
                    16-byte strobe. A data write must fall inside the PRP range of an
                    outstanding Read whose entry is not yet written. An MSI-X write must
                    match a vector's address and data, must follow at least one entry of
-                   that vector since its last message, and must not come while the
-                   vector or the function is masked. No write may come once the host
-                   has read CSTS.RDY as 0.
+                   that vector since its last message or the one before, and must not
+                   come while the vector or the function is masked. No write may come
+                   once the host has read CSTS.RDY as 0.
 FTL model          Accepts media commands with random backpressure and checks each
                    against the reference model (opcode, NSID, SLBA, CDW12 to CDW15,
                    length, tag not busy). It streams Read chunks in random order,
@@ -89,6 +89,30 @@ Decisions where the specification leaves room
 - Once the aggregation time has passed, a vector with an unreported entry must
   have sent its message (checked only in ``coalesce_time``; elsewhere a missing
   message is never an error).
+- A new CQ starts with phase 1 over whatever its ring holds, and the block never
+  reads the ring, so a host that polls by phase must clear a reused ring first.
+  ``corner_recreate_stale`` leaves the stale ring in place and consumes only the
+  entries it has seen written, which checks the block's part.
+- The done of a failed Write may be taken in the cycle of its last H2M beat, but its
+  CQ AW must come later.
+- An AR or AW that was already valid when ``bus_master_enable`` fell may still be
+  accepted, because AXI does not let it be withdrawn.
+- An entry written between a vector's firing and its message is counted again, so
+  its aggregation time can fire the vector once more with nothing new to report.
+  The write monitor therefore allows one message with no new entry, right after a
+  message that had some.
+- The aggregation time is met when the message AW starts between (TIME - 1) and
+  TIME tick periods after the AW of the first uncounted entry, plus 16 cycles for
+  the message engine.
+- I/O fetch is stopped by CC.SHN if no ID 0 read of an I/O SQ starts later than 8
+  cycles after the CC write response.
+- After the reset input, an M2H beat of a tag with no command must be taken within
+  300 cycles, and an FTL_PROTOCOL event naming that tag may be logged. The outcome
+  of a done for a tag with no command is not specified, so ``rst_mid_traffic`` only
+  reports it and resets the block again before it goes on.
+- A media command offered no later than the cycle in which ``media_abort_req``
+  rises may still be taken during the abort, because its valid cannot be
+  withdrawn. The FTL model drops it with every tag. One offered later is an error.
 
 Tests
 -----
@@ -151,15 +175,150 @@ perf            Idle fetch and completion latencies, then throughput with 4 KiB 
                 eight SQs and four CQs, zero-latency media and ready host memory.
 ==============  ==========================================================================
 
+Design-review and queue corner tests
+------------------------------------
+
+These tests each work one failing case of the design review, or one queue corner
+case of the requirements, through the ports. They use the same models and checks
+as the tests above, with the model settings named in each row.
+
+========================  ================================================================
+test                      stimulus and checks
+========================  ================================================================
+review_early_write_done   Writes of 8 to 128 KiB with host read latency up to 400 cycles,
+                          which the FTL fails with a done as soon as it takes the command.
+                          The done must be offered before the last H2M beat, taken no
+                          earlier than that beat, and the CQ AW must follow it. Every
+                          beat of the failed Write must still reach the FTL, none after
+                          its entry, and the status is the FTL's. The blocks read back
+                          unchanged, and 150 later Writes, some on the same tags, carry
+                          only their own data.
+review_h2m_read_error     A 4 KiB Write whose host data read answers SLVERR on one beat
+                          (middle, last, first, and in the second page of a PRP1 offset
+                          of 0x800). Exactly one chunk carries ``tuser[5]``, the Write
+                          completes with Data Transfer Error, and a Read returns the
+                          media bytes saved before the Write. A clean Write of the same
+                          blocks is then stored.
+review_reset_waits_fw     29 commands held by firmware and the FTL, then CC.EN cleared
+                          while firmware answers RESET_ACK 3,000 cycles late. Until then
+                          CSTS.RDY reads 1, FW_STATUS shows state 3, BUSY_TAGS keeps every
+                          held tag, no host read is accepted and a new doorbell is not
+                          fetched. RDY reads 0 only after RESET_ACK, and BUSY_TAGS is then
+                          0.
+review_defer_unblocks     Three AERs and an Identify on a 4-entry admin CQ. Firmware defers
+                          the AERs and the Identify completes with no CQ head doorbell.
+                          Then a 2-entry I/O CQ is filled so that its SQ is credit-blocked,
+                          the pair is deleted and recreated, and fetch resumes.
+review_sqhd_covers        A 2-entry SQ on a CQ shared with a busy 64-entry SQ, zero-latency
+                          FTL. For 200 single Flushes the SQHD must be the slot after the
+                          command, so the host can always submit the next one.
+review_bme_then_reset     A 4 KiB Write with a PRP1 offset of 0x800. ``bus_master_enable``
+                          falls while the first of the chunk's two data reads waits for
+                          AR ready, then CC.EN is cleared. CSTS.RDY must fall within
+                          10,000 cycles, no AR or AW raised after the fall may be
+                          accepted, and the H2M packet must end with all 128 beats.
+corner_shared_cq_full     Four SQs with 10 commands each on one 8-entry CQ that the host
+                          does not release. Seven entries are written, every SQ still has
+                          work, one head doorbell frees the ring, and all 40 entries land
+                          in ring order with the right phase.
+corner_one_doorbell_ring  Twice, one tail doorbell submits 1,023 Flushes to a 1,024-entry
+                          SQ, all 1,023 entries are written with no head doorbell, four
+                          more commands wait, and one head doorbell frees the whole ring.
+corner_recreate_stale     An 8-entry pair is deleted and recreated at the same addresses
+                          twice, leaving the old SQ head at slot 4 and stale entries with
+                          P = 1 in the CQ ring. Every new entry must go to the next slot
+                          from slot 0 with P = 1 and name a live command.
+corner_prp_pool           24 commands with PRP lists at once behind slow Read streams, so
+                          that commands wait for the 8 pool slots; none may be lost. Then
+                          16 Reads and Writes of 128 KiB back to back with lists at 0,
+                          0xF00, 0xFF0 and 0xFC0, and the written blocks read back.
+corner_cq_credit          1,000 commands on a 1,024-entry SQ behind a 2-entry CQ that the
+                          host does not release, while 200 commands on another SQ and
+                          admin commands complete. BUSY_TAGS must then be 0. The host
+                          releases CQ1 and all 1,000 complete.
+corner_arb_burst          For AB = 0 to 7, four SQs of 40 Flushes each, doorbells written
+                          while ``bus_master_enable`` is low. Every SQ fetch read names
+                          one of them with 1 to 4 entries. With AB = 0 the reads follow
+                          the SQs in round-robin order, and for AB below 7 no SQ is kept
+                          for more than 2^AB commands while another has work. The first
+                          four reads are exempt, because they may have been claimed
+                          before every doorbell had landed.
+========================  ================================================================
+
+Interrupt, reset and mode tests
+-------------------------------
+
+These tests extend ``msix``, ``coalesce_time``, ``ctrl_reset``, ``hw_reset``,
+``shutdown`` and ``perf`` with exact counts, every-command bounds and the values
+that a reset must keep or clear.
+
+========================  ================================================================
+test                      stimulus and checks
+========================  ================================================================
+irq_threshold             THR = 3 and a time that never expires. Vector 1 gets single
+                          entries and must send exactly one message per four, none after
+                          three entries and 3,000 idle cycles; a burst of 24 entries gives
+                          1 to 6 messages and leaves none unreported. Vector 0 and vectors 2
+                          and 32, whose coalescing-disable bits are set, send one message
+                          per single entry.
+irq_time                  THR = 255, TIME = 12 ticks of 15 cycles, ready host writes. Every
+                          message must start 163 to 196 cycles after the AW of the first
+                          uncounted entry, also when two more entries follow it inside the
+                          window, and exactly one message comes per round.
+irq_mask_unmask           Vector 1 masked through a burst and again in the middle of one: no
+                          message once the mask write is answered, its PBA bit reads 1,
+                          exactly one message after the unmask and the bit then reads 0. An
+                          unmask with nothing pending sends nothing. The function mask and
+                          MSI-X disable hold vectors 0 to 2 pending; clearing them sends one
+                          message each for vectors 0 and 1, while vector 2, also masked on
+                          its own, waits for its unmask.
+irq_shared_vector         Six CQs with eight SQs on vector 3 (THR = 3, TIME = 2 ticks of 50
+                          cycles), CQ8 on vector 3 and CQ7 on vector 4 with interrupts
+                          disabled. Vector 4 never sends, traffic on CQ8 alone sends nothing
+                          on vector 3, and no entry is left unreported after the time.
+shutdown_writes           CC.SHN with Writes held at the FTL. SHST reads 01 at once, admin
+                          commands complete while it is 01, no I/O SQ read starts after the
+                          shutdown, entries rung afterwards are never fetched, SHST reads 10
+                          only after SHUTDOWN_DONE, and firmware writes SHUTDOWN_DONE only
+                          when every fetched command has its entry.
+ctrl_reset_full           128 busy tags (BUSY_TAGS) and packets open on both streams, then
+                          CC.EN cleared, the second time during a shutdown. When RDY reads 0
+                          every host read and write has its response, one abort handshake
+                          ran inside both packets, CSTS is 0, and CC, AQA, ASQ, ACQ and every
+                          MSI-X table dword, masks included, read back unchanged. Eight more
+                          resets follow while media commands stream with a half-ready FTL,
+                          then queues are recreated at the same addresses for traffic.
+rst_mid_traffic           The reset input with packets open and every model reset with it.
+                          No valid or ready output is high from the second reset cycle on.
+                          In the first cycle after reset a BAR0 read, a firmware read, an
+                          M2H beat of tag 5 and a done of tag 9 are offered (see the
+                          decisions above). BAR0 and firmware registers read their reset
+                          values and all 33 vectors read masked; a second reset from idle,
+                          then traffic.
+fatal_errors              An SQ fetch read error, a CQ entry write error and an MSI-X write
+                          error in turn. Each sets CFS with one FATAL value (0, 1, 2), no
+                          ID 0 read starts afterwards for I/O or admin doorbells, and CC.EN
+                          1 to 0 clears CSTS.
+fetch_latency_idle        50 single commands on an idle block, each on its own doorbell:
+                          the first ID 0 AR must start within 20 cycles of the cycle in
+                          which the doorbell's AW and W were both taken, for every command.
+completion_latency_idle   The same run: every CQ entry AW must start within 12 cycles of the
+                          later of the done handshake and the last data B.
+========================  ================================================================
+
 Targets measured
 ----------------
 
 ============================  ===========================  ==============================
 target                        limit                        measured by
 ============================  ===========================  ==============================
-fetch latency                 20 cycles, doorbell to AR    perf, 20 idle Reads
+fetch latency                 20 cycles, doorbell to AR    perf, 20 idle Reads, and
+                                                           fetch_latency_idle, each of 50
+                                                           commands
 completion latency            12 cycles to the CQ AW       perf, from the later of done
-                                                           and the last data B
+                                                           and the last data B, and
+                                                           completion_latency_idle, each
+                                                           of 50 commands
 throughput                    200 cycles per completion    perf, 20,000 Reads of 4 KiB,
                                                            host read and B latency up to
                                                            20 cycles, data compared on
@@ -193,4 +352,90 @@ abort_during_m2h_packet       the abort arrives inside an M2H packet
 abort_during_h2m_packet       the abort arrives inside an H2M packet
 abort_with_work_pending       tags are dropped with work left
 deferred_post_cq_full         a deferred post finds its CQ full
+bme_h2m_packet_half_sent      an H2M packet is half sent when bus mastering stops
+prp_pool_commands_waiting     list commands wait while 8 are at the FTL
 ============================  ==================================================
+
+Coverage
+--------
+
+The simulator counts no line or branch coverage, so ``make coverage`` builds
+every testbench of the unit and top-level test lists again under Verilator with
+line and user coverage, runs every row with its seed and plusargs, and merges
+the data of the passing runs. Only files under ``rtl/`` are counted. The
+testbench files carry no coverage. The checkers are instrumented so that their
+cover properties are counted, and their lines are not reported.
+
+You run it as ``make coverage``, or as ``python3 dv/coverage.py --build
+build/coverage`` with ``--only REGEX`` to select rows. It prints a table per
+file and per unit, the totals, each exclusion with what it removed, and the
+cover points. It fails when a testbench does not build, a run fails, a total is
+below 90%, an exclusion has no reason or matches nothing, or a cover point of
+the table above or a cover property of a checker was never reached. A failing
+row listed in the known-issues list is reported as known, and its data is not
+merged.
+
+A line is a statement line of a block or of a branch arm, and it counts as hit
+when every block on it ran. A branch is an if or else arm, a side of ``?:``, or
+a case item. Continuous assignments carry no line points in Verilator, so their
+conditions are counted only as ``?:`` branches. The figures are summed over
+every instance of a module in every testbench. A cover point whose name ends in
+``*`` is reached when any printed name matches it.
+
+Each line of ``dv/coverage_exclusions.txt`` names a file, a line or range, and
+the reason. It removes the lines in the range and the branches that start on
+them.
+
+=======================================  ==============================================
+output in ``build/coverage``             contents
+=======================================  ==============================================
+``merged.dat``, ``merged.info``          merged Verilator data, and the same as lcov
+``annotated/``                           sources with counts on every point
+``uncovered.txt``                        lines and branch lines not reached, per file
+``runs/``, ``bench/``                    the log and data of every run, and each build
+=======================================  ==============================================
+
+Results
+~~~~~~~
+
+The figures below come from all 18 unit rows and all 68 top-level rows with
+the three exclusions. Every row passed except ``dma_s2``, whose data is
+therefore left out. The top-level testbench was built from a copy in which
+every host and test task carries Verilator's ``no_inline_task`` mark, because
+Verilator copies each such task into every call site and the unmarked build
+did not end within 15 minutes. The run took 40 minutes on 8 cores shared with
+other jobs: 8 minutes to build and 29 minutes for the ``perf`` row alone.
+
+==========  ==================  ==================
+unit        lines               branches
+==========  ==================  ==================
+axi         84/85, 98.8%        34/35, 97.1%
+common      57/57, 100%         30/30, 100%
+cpl         32/32, 100%         14/14, 100%
+dma         248/252, 98.4%      125/126, 99.2%
+irq         148/148, 100%       70/70, 100%
+prp         395/395, 100%       203/203, 100%
+qctx        525/528, 99.4%      217/219, 99.1%
+regs        508/526, 96.6%      217/224, 96.9%
+sq_fetch    100/101, 99.0%      46/47, 97.9%
+tracker     254/254, 100%       126/126, 100%
+total       2351/2378, 98.9%    1082/1094, 98.9%
+==========  ==================  ==================
+
+Every cover point of the table above was reached. Of the checker cover
+properties, 16 writes outstanding (``c_wr_full``) was never reached, so the run
+fails on it.
+
+The points still missed are these:
+
+- an R beat with an ID outside the three in use, which the read channel sinks
+- an MSI-X table access answered in the cycle it is requested
+- enabling with an invalid CC, admin queue creation failing during enable, and
+  a controller reset while a queue creation answer is pending
+- the H2M filler entered without a stop
+- reads of four firmware registers (interrupt enable, post DW0, queue operation
+  base low and high)
+- the default arms of the queue context walk, reached only by an unknown queue
+  operation
+- the SQ fetch reservation clamp, taken only with more than four reservations
+  free

@@ -102,7 +102,7 @@ module tb_axi_mem (
     else r = rd_q2[0];
     rid <= id[1:0];
     rdata <= mem_rd_beat({r.addr[63:5], 5'd0} + r.beat * 32);
-    rresp <= r.err ? 2'b10 : 2'b00;
+    rresp <= (r.err || rd_err_beat.exists({r.addr[63:5], 5'd0} + r.beat * 32)) ? 2'b10 : 2'b00;
     rlast <= (r.beat == r.len);
     rvalid <= 1'b1;
   endfunction
@@ -178,7 +178,7 @@ module tb_axi_mem (
           check(outstanding_rd2 <= 16, "more than 16 data reads outstanding on ID 2");
         end
       end
-      arready <= ($urandom_range(99) < bp_arready);
+      arready <= ($urandom_range(99) < bp_arready) && !mem_ar_hold;
 
       // return read data, any ID order, each ID in order
       if (rvalid && rready) begin

@@ -61,6 +61,8 @@ module tb_ftl (
   byte unsigned h2m_buf[4096];
 
   bit aborting;
+  bit cmd_waiting;
+  longint unsigned cmd_first;
   longint unsigned abort_seen;
   done_t cur_done;
 
@@ -69,6 +71,14 @@ module tb_ftl (
   int stat_h2m_pkts;
   int stat_dones;
   int stat_flagged;
+
+  // Transfers offered from reset on, off by default
+  bit inject_m2h;
+  int inject_m2h_tag;
+  bit inject_done;
+  int inject_done_tag;
+  longint unsigned inject_m2h_taken;
+  longint unsigned inject_done_taken;
 
   function automatic int chunk_bytes(tb_cmd c, int k);
     int b;
@@ -86,6 +96,13 @@ module tb_ftl (
     first = (c.off + k * 4096) >> 12;
     last = (c.off + k * 4096 + chunk_bytes(c, k) - 1) >> 12;
     for (int p = first; p <= last; p++) if (rd_err_page.exists(c.pages[p] >> 12)) return 1;
+    // Step through every host beat the chunk touches
+    if (rd_err_beat.size() > 0) begin
+      int o;
+      for (o = k * 4096; o < k * 4096 + chunk_bytes(c, k); o += 32)
+        if (rd_err_beat.exists(cmd_addr(c, o) & ~64'h1F)) return 1;
+      if (rd_err_beat.exists(cmd_addr(c, k * 4096 + chunk_bytes(c, k) - 1) & ~64'h1F)) return 1;
+    end
     return 0;
   endfunction
 
@@ -123,6 +140,7 @@ module tb_ftl (
       m2h_active = 0;
       h2m_active = 0;
       aborting = 0;
+      cmd_waiting = 0;
       cmd_ready <= 1'b0;
       h2m_tready <= 1'b0;
       m2h_tvalid <= 1'b0;
@@ -134,12 +152,40 @@ module tb_ftl (
       done_tag <= '0;
       done_status <= '0;
       abort_ack <= 1'b0;
+      // offer a one-beat packet and a done in the first cycle after reset
+      if (inject_m2h) begin
+        m2h_tag = inject_m2h_tag;
+        m2h_tvalid <= 1'b1;
+        m2h_tid <= inject_m2h_tag[6:0];
+        m2h_tuser <= '0;
+        m2h_tlast <= 1'b1;
+        m2h_tdata <= {8{32'hA5A5_0000 | inject_m2h_tag}};
+      end
+      if (inject_done) begin
+        cur_done.tag = inject_done_tag;
+        cur_done.status = ST_OK;
+        done_valid <= 1'b1;
+        done_tag <= inject_done_tag[6:0];
+        done_status <= ST_OK;
+      end
     end else begin
-      // take media commands
+      // note when an offered transfer is taken
+      if (inject_m2h && m2h_tvalid && m2h_tready) begin
+        inject_m2h = 0;
+        inject_m2h_taken = cycle;
+      end
+      if (inject_done && done_valid && done_ready) begin
+        inject_done = 0;
+        inject_done_taken = cycle;
+      end
+
+      // take media commands; one offered no later than the abort request must still be taken
+      if (cmd_valid && !cmd_waiting) cmd_first = cycle;
+      cmd_waiting = cmd_valid && !cmd_ready;
       if (cmd_valid && cmd_ready) begin
         tb_cmd c;
         stat_cmds++;
-        check(!aborting, "media command during abort");
+        check(!(aborting && cmd_first > abort_seen), "media command offered after the abort request");
         c = ref_media_cmd(cmd_tag, cmd_opcode, cmd_nsid, cmd_slba, cmd_cdw12, cmd_cdw13, cmd_cdw14, cmd_cdw15, cmd_len);
         if (c != null) begin
           failed_wr[cmd_tag] = 0;
@@ -148,7 +194,7 @@ module tb_ftl (
             rd_chunks[cmd_tag].shuffle();
             rd_tags.push_back(cmd_tag);
           end else if (cmd_opcode == 8'h01) begin
-            if ($urandom_range(99) < ftl_early_write_done_pct) begin
+            if ($urandom_range(99) < ftl_early_write_done_pct || c.ftl_fail_early) begin
               failed_wr[cmd_tag] = 1;
               push_done(cmd_tag, ST_WRITE_FAULT);
               cover_hit("ftl_early_write_done");
@@ -226,6 +272,10 @@ module tb_ftl (
         check(h2m_tid == h2m_tag && h2m_tuser[4:0] == h2m_chunk, "H2M tid or tuser changed inside a packet");
         c = tag_cmd[h2m_tag];
         if (c != null && c.opcode == 1) begin
+          if (c.state == 2 || c.state == 3)
+            fail($sformatf("H2M beat of tag %0d for SQ%0d CID %0d after its completion entry", h2m_tag, c.sqid, c.cid));
+          c.h2m_last_cycle = cycle;
+          c.h2m_beats++;
           for (int i = 0; i < 32; i++) begin
             int o;
             o = h2m_chunk * 4096 + h2m_beat * 32 + i;

@@ -43,6 +43,7 @@ module tb_fw (
   bit paused;
   bit busy_query;
   int busy_value;
+  bit reconfig_req;
   int stat_mbx;
   int stat_posts;
   int stat_events;
@@ -284,6 +285,25 @@ module tb_fw (
     post(m.tag, 0, st, dw0, full);
   endtask
 
+  // Stay busy before RESET_ACK, sampling state and busy tags
+  task automatic reset_ack_late();
+    longint unsigned t0;
+    bit [31:0] s;
+    bit [31:0] b;
+    t0 = cycle;
+    fw_probe_status.delete();
+    fw_probe_busy.delete();
+    fw_probe_cycle.delete();
+    while (cycle < t0 + fw_reset_ack_delay && !dead()) begin
+      reg_read(FW_STATUS, s);
+      reg_read(FW_BUSY_TAGS, b);
+      fw_probe_status.push_back(s);
+      fw_probe_busy.push_back(b);
+      fw_probe_cycle.push_back(cycle);
+      repeat (50) @(posedge clk);
+    end
+  endtask
+
   task automatic handle_event(bit [31:0] e);
     int typ;
     int qid;
@@ -322,7 +342,10 @@ module tb_fw (
       4: shutdown_pending = 1;
       5: begin
         clear_state();
+        if (fw_reset_ack_delay > 0) reset_ack_late();
+        fw_reset_ack_start = cycle;
         reg_write(FW_CTRL, 32'h4);
+        fw_reset_ack_cycle = cycle;
       end
       6: evt_fatal_q.push_back(e[15:0]);
       7: evt_ftl_proto_q.push_back(e[15:0]);
@@ -382,6 +405,10 @@ module tb_fw (
         reg_read(FW_BUSY_TAGS, b);
         busy_value = b;
         busy_query = 0;
+      end
+      if (reconfig_req) begin
+        configure();
+        reconfig_req = 0;
       end
       reg_read(FW_IRQ_STATUS, st);
       if (dead()) continue;

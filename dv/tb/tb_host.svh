@@ -12,6 +12,9 @@
   int stall_limit = 30000;
   longint unsigned db_accept_cycle;
   bit stalled;
+  // a recreated CQ keeps its stale ring, and the host then takes only entries seen written
+  bit host_keep_cq_memory = 0;
+  bit cq_poll_written_only[NUM_Q];
 
   // BAR0 register access
   task automatic bar0_write(input int addr, input bit [31:0] data, input bit [3:0] strb = 4'hF);
@@ -153,7 +156,7 @@
     cq_log_slot[qid].delete();
     cq_log_p[qid].delete();
     // the driver clears a ring before it hands it over
-    mem_zero(base, size * 16);
+    if (!host_keep_cq_memory) mem_zero(base, size * 16);
     for (int p = 0; p < (size * 16 + 4095) / 4096; p++) ring_page_cq[(base >> 12) + p] = qid;
     cq_live[qid] = 1;
   endfunction
@@ -286,6 +289,7 @@
           a = cq_base[q] + (cq_head[q] % cq_size[q]) * 16;
           d3 = mem_rd32(a + 12);
           p = ((cq_head[q] / cq_size[q]) % 2) == 0;
+          if (cq_poll_written_only[q] && cq_head[q] >= cq_wr[q]) break;
           if (d3[16] != p) break;
           d0 = mem_rd32(a);
           d2 = mem_rd32(a + 8);
@@ -511,6 +515,7 @@
       bar0_write(REG_MSIX + 16 * v + 8, msix_data[v]);
       msix_masked[v] = 0;
       msix_entries_since[v] = 0;
+      msix_may_repeat[v] = 0;
       bar0_write(REG_MSIX + 16 * v + 12, 32'h0);
     end
   endtask

@@ -120,6 +120,8 @@ package tb_pkg;
   page_t mem_pages[longint unsigned];
   bit rd_err_page[longint unsigned];
   bit wr_err_page[longint unsigned];
+  // single read beats, by 32-byte address, that answer SLVERR
+  bit rd_err_beat[longint unsigned];
 
   function automatic byte unsigned fill_byte(longint unsigned addr);
     longint unsigned x;
@@ -229,6 +231,15 @@ package tb_pkg;
   int ftl_early_write_done_pct = 0;
   int ftl_proto_err_pct = 0;
   int fw_delay_max = 40;
+  // host memory holds every AR while set
+  bit mem_ar_hold = 0;
+  // firmware answers CTRL_RESET this many cycles late, probing its registers meanwhile
+  int fw_reset_ack_delay = 0;
+  longint unsigned fw_reset_ack_start;
+  longint unsigned fw_reset_ack_cycle;
+  bit [31:0] fw_probe_status[$];
+  bit [31:0] fw_probe_busy[$];
+  longint unsigned fw_probe_cycle[$];
 
   // -------------------------------------------------------------------
   // Host view of queues
@@ -263,6 +274,8 @@ package tb_pkg;
   longint unsigned msix_mask_time[33];
   int              msix_entries_since[33];
   int              msix_count[33];
+  // an entry counted after a fire may ride on that fire's message and fire once more
+  bit              msix_may_repeat[33];
   bit              msix_func_mask;
   bit              msix_en = 1;
   longint unsigned msix_block_time;
@@ -309,6 +322,10 @@ package tb_pkg;
     longint unsigned done_cycle;
     longint unsigned last_b_cycle;
     longint unsigned cq_aw_cycle;
+    // FTL fails this Write at once with an early done
+    bit ftl_fail_early;
+    longint unsigned h2m_last_cycle;
+    int h2m_beats;
   endclass
 
   tb_cmd cmds[int];
@@ -613,7 +630,9 @@ package tb_pkg;
     check(!(msix_masked[v] && first_cycle > msix_mask_time[v]), $sformatf("MSI-X vector %0d sent while masked", v));
     check(!((msix_func_mask || !msix_en) && first_cycle > msix_block_time + 2),
           $sformatf("MSI-X vector %0d sent while function masked or disabled", v));
-    check(msix_entries_since[v] > 0, $sformatf("MSI-X vector %0d message with no entry written since its last message", v));
+    check(msix_entries_since[v] > 0 || msix_may_repeat[v],
+          $sformatf("MSI-X vector %0d message with no entry written since its last two messages", v));
+    msix_may_repeat[v] = msix_entries_since[v] > 0;
     msix_entries_since[v] = 0;
   endfunction
 
