@@ -127,6 +127,8 @@ four_slot       An I/O CQ of 4 entries on an SQ of 8. The host fills it, holds t
 random_rw       Random Read, Write and Flush up to 8 KiB on one I/O pair with random
                 PRP1 offsets and PRP2, Get Features on the admin queue, random
                 backpressure and latency everywhere, random admin queue sizes.
+                The row with ``+LAT_B_FLOOR=300`` adds 300 cycles to every write
+                response, which holds 16 writes unacknowledged.
 random_multi    Eight SQs on four shared CQs, lengths up to 128 KiB with PRP lists, one
                 CQ released only a whole ring at a time.
 admin_path      Identify, Get and Set Features with DW0, unknown opcodes, create and

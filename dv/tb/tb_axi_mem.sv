@@ -248,7 +248,7 @@ module tb_axi_mem (
         if (aw_beat == a.len) begin
           void'(aw_q.pop_front());
           aw_beat = 0;
-          b_due.push_back(cycle + $urandom_range(lat_b_max, 1));
+          b_due.push_back(cycle + lat_b_floor + $urandom_range(lat_b_max, 1));
           b_err.push_back(a.err);
           b_addr.push_back(a.addr);
         end else begin

@@ -18,6 +18,7 @@
 
   // BAR0 register access
   task automatic bar0_write(input int addr, input bit [31:0] data, input bit [3:0] strb = 4'hF);
+    /*verilator no_inline_task*/
     int aw_delay;
     int w_delay;
     bit aw_done;
@@ -63,6 +64,7 @@
   endtask
 
   task automatic bar0_read(input int addr, output bit [31:0] data);
+    /*verilator no_inline_task*/
     s_bar0_araddr <= addr[13:0];
     s_bar0_arvalid <= 1'b1;
     @(posedge clk);
@@ -77,6 +79,7 @@
   endtask
 
   task automatic bar0_idle();
+    /*verilator no_inline_task*/
     s_bar0_awvalid <= 1'b0;
     s_bar0_wvalid <= 1'b0;
     s_bar0_bready <= 1'b0;
@@ -89,6 +92,7 @@
   endtask
 
   task automatic wait_cycles(input int n);
+    /*verilator no_inline_task*/
     repeat (n) @(posedge clk);
   endtask
 
@@ -215,16 +219,19 @@
   endfunction
 
   task automatic ring_sq(int sqid);
+    /*verilator no_inline_task*/
     sq_db[sqid] = sq_tail[sqid];
     bar0_write(REG_DB + 8 * sqid, sq_tail[sqid] % sq_size[sqid]);
   endtask
 
   task automatic ring_cq(int cqid);
+    /*verilator no_inline_task*/
     cq_rel[cqid] = cq_head[cqid];
     bar0_write(REG_DB + 8 * cqid + 4, cq_head[cqid] % cq_size[cqid]);
   endtask
 
   task automatic ring_all_sq();
+    /*verilator no_inline_task*/
     for (int q = 0; q < NUM_Q; q++) if (sq_live[q] && sq_tail[q] != sq_db[q]) ring_sq(q);
   endtask
 
@@ -277,6 +284,7 @@
 
   // Consume every new entry of every live CQ by phase
   task automatic host_poll();
+    /*verilator no_inline_task*/
     for (int q = 0; q < NUM_Q; q++) begin
       if (cq_live[q]) begin
         forever begin
@@ -324,6 +332,7 @@
 
   // Release consumed slots in batches
   task automatic host_release();
+    /*verilator no_inline_task*/
     for (int q = 0; q < NUM_Q; q++) begin
       if (cq_live[q] && cq_head[q] != cq_rel[q]) begin
         longint unsigned pend;
@@ -341,6 +350,7 @@
   endtask
 
   task automatic host_service();
+    /*verilator no_inline_task*/
     host_poll();
     if (host_auto_release) host_release();
     for (int q = 0; q < NUM_Q; q++) begin
@@ -375,6 +385,7 @@
 
   // Wait for one command, serving every queue meanwhile
   task automatic host_wait_cmd(tb_cmd c, input int limit = 60000);
+    /*verilator no_inline_task*/
     longint unsigned t0;
     t0 = cycle;
     ring_all_sq();
@@ -388,6 +399,7 @@
   endtask
 
   task automatic host_wait_idle(input int limit = 200000);
+    /*verilator no_inline_task*/
     longint unsigned t0;
     t0 = cycle;
     ring_all_sq();
@@ -407,6 +419,7 @@
   // Admin command on SQ 0, waits for its completion
   task automatic host_admin(input int opcode, input bit [31:0] nsid, input bit [31:0] cdw10, input bit [31:0] cdw11,
                             input longint unsigned prp1, output tb_cmd c, input bit wait_done = 1);
+    /*verilator no_inline_task*/
     c = new_cmd(0, opcode);
     c.dw[1] = nsid;
     c.dw[6] = prp1[31:0];
@@ -424,6 +437,7 @@
   endtask
 
   task automatic host_create_cq(input int qid, input int size, input int vec, input bit ien, output bit [14:0] st);
+    /*verilator no_inline_task*/
     tb_cmd c;
     longint unsigned base;
     bit will;
@@ -438,6 +452,7 @@
   endtask
 
   task automatic host_create_sq(input int qid, input int size, input int cqid, output bit [14:0] st);
+    /*verilator no_inline_task*/
     tb_cmd c;
     longint unsigned base;
     base = sq_ring_addr(qid);
@@ -448,6 +463,7 @@
   endtask
 
   task automatic host_delete_sq(input int qid, output bit [14:0] st);
+    /*verilator no_inline_task*/
     tb_cmd c;
     if (qid >= 1 && qid <= 32) sq_live[qid] = 0;
     host_admin(OPC_DEL_SQ, 0, qid, 0, 0, c);
@@ -455,6 +471,7 @@
   endtask
 
   task automatic host_delete_cq(input int qid, output bit [14:0] st);
+    /*verilator no_inline_task*/
     tb_cmd c;
     host_admin(OPC_DEL_CQ, 0, qid, 0, 0, c);
     st = c.seen_dw3[31:17];
@@ -463,6 +480,7 @@
 
   // Controller enable with the admin queue pair
   task automatic host_enable(input int asq_size, input int acq_size, output bit ok);
+    /*verilator no_inline_task*/
     bit [31:0] r;
     longint unsigned t0;
     $display("[%0d] host: enabling with a %0d-entry admin SQ and a %0d-entry admin CQ", cycle, asq_size, acq_size);
@@ -491,6 +509,7 @@
 
   // Controller reset through CC.EN, waits for RDY to fall
   task automatic host_disable(output bit ok);
+    /*verilator no_inline_task*/
     bit [31:0] r;
     longint unsigned t0;
     $display("[%0d] host: clearing CC.EN", cycle);
@@ -507,6 +526,7 @@
   endtask
 
   task automatic host_msix_setup();
+    /*verilator no_inline_task*/
     for (int v = 0; v < 33; v++) begin
       msix_addr[v] = MSIX_BASE + v * 32 + (v % 8) * 4;
       msix_data[v] = 32'hC0DE_0000 | v;

@@ -226,6 +226,7 @@ package tb_pkg;
   int bp_m2h = 80;
   int lat_rd_max = 40;
   int lat_b_max = 40;
+  int lat_b_floor = 0;
   int ftl_done_lat_max = 60;
   int ftl_err_pct = 0;
   int ftl_early_write_done_pct = 0;

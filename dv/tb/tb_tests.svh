@@ -8,6 +8,7 @@
   bit expect_proto;
 
   task automatic start_models(input int asq, input int acq, output bit ok);
+    /*verilator no_inline_task*/
     u_fw.running = 1;
     while (!u_fw.init_done) @(posedge clk);
     $display("[%0d] firmware configured", cycle);
@@ -19,6 +20,7 @@
   endtask
 
   task automatic create_pair(input int qid, input int cq_size_v, input int sq_size_v, input int vec);
+    /*verilator no_inline_task*/
     bit [14:0] st;
     host_create_cq(qid, cq_size_v, vec, 1, st);
     check(st == ST_OK, $sformatf("create CQ%0d status 0x%0h", qid, st));
@@ -43,6 +45,7 @@
   // Random traffic over every live I/O SQ
   task automatic traffic(input int ncmd, input int max_len, input int max_out, input int pct_read = 45,
                          input int pct_write = 45, input int pct_admin = 0);
+    /*verilator no_inline_task*/
     int sent;
     tb_cmd admin_q[$];
     sent = 0;
@@ -82,6 +85,7 @@
   endfunction
 
   task automatic wait_event_bad_db(input int limit = 3000);
+    /*verilator no_inline_task*/
     longint unsigned t0;
     t0 = cycle;
     while (evt_bad_db_q.size() == 0 && cycle < t0 + limit) begin
@@ -91,6 +95,7 @@
   endtask
 
   task automatic expect_bad_doorbell(input bit is_cq, input int reason, input int qid, input int value, input string what);
+    /*verilator no_inline_task*/
     bit [31:0] e;
     wait_event_bad_db();
     check(evt_bad_db_q.size() > 0, $sformatf("%s: no BAD_DOORBELL event", what));
@@ -103,6 +108,7 @@
 
   // Ask the firmware model for BUSY_TAGS once the block is idle
   task automatic check_tags_free();
+    /*verilator no_inline_task*/
     int held;
     if (n_outstanding != aer_serials.size() || !u_fw.init_done) return;
     wait_cycles(200);
@@ -113,6 +119,7 @@
   endtask
 
   task automatic final_checks();
+    /*verilator no_inline_task*/
     check_tags_free();
     check(expect_fatal || evt_fatal_q.size() == 0, $sformatf("%0d unexpected FATAL events", evt_fatal_q.size()));
     check(expect_bad_db || evt_bad_db_q.size() == 0, $sformatf("%0d unexpected BAD_DOORBELL events", evt_bad_db_q.size()));
@@ -123,6 +130,7 @@
   // four_slot: a 4-entry CQ walked through passes P = 1, 0, 1
   // ---------------------------------------------------------------
   task automatic test_four_slot();
+    /*verilator no_inline_task*/
     bit ok;
     int sent;
     int full_seen;
@@ -174,6 +182,7 @@
   // random_rw: random Read, Write and Flush with backpressure
   // ---------------------------------------------------------------
   task automatic test_random_rw();
+    /*verilator no_inline_task*/
     bit ok;
     int nq;
     int ncmd;
@@ -204,6 +213,7 @@
   // admin_path: Identify, features, unknown opcodes, queue create and delete
   // ---------------------------------------------------------------
   task automatic test_admin_path();
+    /*verilator no_inline_task*/
     bit ok;
     tb_cmd c;
     tb_cmd aer;
@@ -289,6 +299,7 @@
   // check_table: every rejection of the media check table
   // ---------------------------------------------------------------
   task automatic submit_expect(tb_cmd c, bit [14:0] exp, string what);
+    /*verilator no_inline_task*/
     ref_media_predict(c);
     check((c.pre_fail ? c.pre_status : ST_OK) == exp,
           $sformatf("%s: reference model predicts 0x%0h, table says 0x%0h", what, c.pre_status, exp));
@@ -298,6 +309,7 @@
   endtask
 
   task automatic test_check_table();
+    /*verilator no_inline_task*/
     bit ok;
     tb_cmd c;
     start_models(16, 16, ok);
@@ -373,6 +385,7 @@
   // bad_doorbell: each invalid doorbell is logged and changes nothing
   // ---------------------------------------------------------------
   task automatic test_bad_doorbell();
+    /*verilator no_inline_task*/
     bit ok;
     tb_cmd c;
     expect_bad_db = 1;
@@ -441,6 +454,7 @@
   // cq_full: a full shared CQ stalls only its own SQs
   // ---------------------------------------------------------------
   task automatic test_cq_full();
+    /*verilator no_inline_task*/
     bit ok;
     bit [14:0] st;
     int count0;
@@ -510,6 +524,7 @@
   // prp_list: list layouts of the design review
   // ---------------------------------------------------------------
   task automatic prp_case(int opcode, int len, int off, int loff, string what);
+    /*verilator no_inline_task*/
     tb_cmd c;
     c = new_cmd(1, opcode);
     build_io(c, len, off, loff);
@@ -578,6 +593,7 @@
   endfunction
 
   task automatic test_prp_list();
+    /*verilator no_inline_task*/
     bit ok;
     start_models(8, 8, ok);
     if (!ok) return;
@@ -600,6 +616,7 @@
   // data_errors: host error responses on data, lists, CQ and fetch
   // ---------------------------------------------------------------
   task automatic test_data_errors();
+    /*verilator no_inline_task*/
     bit ok;
     tb_cmd c;
     bit [31:0] r;
@@ -665,6 +682,7 @@
   // ftl_errors: media error status, early Write done, stream faults
   // ---------------------------------------------------------------
   task automatic test_ftl_errors();
+    /*verilator no_inline_task*/
     bit ok;
     start_models(8, 8, ok);
     if (!ok) return;
@@ -686,6 +704,7 @@
   // ctrl_reset: CC.EN cleared with commands in flight
   // ---------------------------------------------------------------
   task automatic test_ctrl_reset();
+    /*verilator no_inline_task*/
     bit ok;
     int sent;
     start_models(16, 16, ok);
@@ -733,6 +752,7 @@
   // hw_reset: the reset input in mid-traffic, then an access in its first cycle after
   // ---------------------------------------------------------------
   task automatic check_reset_values();
+    /*verilator no_inline_task*/
     bit [31:0] r;
     bar0_read(REG_CAP, r);
     check(r == 32'h1401_03FF, $sformatf("CAP low 0x%0h", r));
@@ -760,6 +780,7 @@
 
   // Reset input for a few cycles, then a register read in the first cycle after it
   task automatic pulse_rst();
+    /*verilator no_inline_task*/
     $display("[%0d] hw_reset: asserting rst with %0d commands outstanding", cycle, n_outstanding);
     rst <= 1'b1;
     rst_epoch++;
@@ -789,6 +810,7 @@
   endtask
 
   task automatic test_hw_reset();
+    /*verilator no_inline_task*/
     bit ok;
     bit [31:0] r;
     check_reset_values();
@@ -824,6 +846,7 @@
   // sq_delete: delete an SQ under traffic, mailbox commands pending
   // ---------------------------------------------------------------
   task automatic test_sq_delete();
+    /*verilator no_inline_task*/
     bit ok;
     bit [14:0] st;
     tb_cmd del;
@@ -877,6 +900,7 @@
   // aer_small_cq: a deferred AER on a 2-entry admin CQ
   // ---------------------------------------------------------------
   task automatic test_aer_small_cq();
+    /*verilator no_inline_task*/
     bit ok;
     tb_cmd aer;
     tb_cmd c;
@@ -907,6 +931,7 @@
   // msix: masking, pending bits, function mask and coalescing
   // ---------------------------------------------------------------
   task automatic test_msix();
+    /*verilator no_inline_task*/
     bit ok;
     bit [31:0] r;
     int count0;
@@ -978,6 +1003,7 @@
   // bus_master: no new AR or AW while bus_master_enable is low
   // ---------------------------------------------------------------
   task automatic test_bus_master();
+    /*verilator no_inline_task*/
     bit ok;
     int ar0;
     int aw0;
@@ -1006,6 +1032,7 @@
   // shutdown: CC.SHN with traffic in flight
   // ---------------------------------------------------------------
   task automatic test_shutdown();
+    /*verilator no_inline_task*/
     bit ok;
     bit [31:0] r;
     longint unsigned t0;
@@ -1054,6 +1081,7 @@
   // random_multi: 8 SQs on 4 shared CQs, PRP lists up to 128 KiB
   // ---------------------------------------------------------------
   task automatic test_random_multi();
+    /*verilator no_inline_task*/
     bit ok;
     int ncmd;
     if (!$value$plusargs("NCMD=%d", ncmd)) ncmd = 600;
@@ -1078,6 +1106,7 @@
   // perf: fetch and completion latency when idle, then throughput
   // ---------------------------------------------------------------
   task automatic test_perf();
+    /*verilator no_inline_task*/
     bit ok;
     int ncmd;
     int sent;
@@ -1172,6 +1201,7 @@
   // namespaces: 4 KiB blocks and three namespaces
   // ---------------------------------------------------------------
   task automatic test_namespaces();
+    /*verilator no_inline_task*/
     bit ok;
     tb_cmd c;
     cfg_lbads = 12;
@@ -1199,6 +1229,7 @@
   // regs: register access rules of the host slave
   // ---------------------------------------------------------------
   task automatic test_regs();
+    /*verilator no_inline_task*/
     bit ok;
     bit [31:0] r;
     check_reset_values();
@@ -1259,6 +1290,7 @@
   // reset_stress: controller resets, reset input and aborted enables under traffic
   // ---------------------------------------------------------------
   task automatic background(input int cycles_run, input int max_len);
+    /*verilator no_inline_task*/
     longint unsigned t0;
     t0 = cycle;
     while (cycle < t0 + cycles_run) begin
@@ -1275,6 +1307,7 @@
   endtask
 
   task automatic test_reset_stress();
+    /*verilator no_inline_task*/
     bit ok;
     bit [31:0] r;
     start_models(16, 16, ok);
@@ -1317,6 +1350,7 @@
   // coalesce_time: the aggregation time sends every pending vector
   // ---------------------------------------------------------------
   task automatic test_coalesce_time();
+    /*verilator no_inline_task*/
     bit ok;
     int entries;
     int messages;
@@ -1356,6 +1390,7 @@
   // big_queues: 1,024-entry rings wrapped several times
   // ---------------------------------------------------------------
   task automatic test_big_queues();
+    /*verilator no_inline_task*/
     bit ok;
     bit [14:0] st;
     start_models(1024, 1024, ok);
@@ -1371,6 +1406,7 @@
   endtask
 
   task automatic run_test(string name);
+    /*verilator no_inline_task*/
     case (name)
       "four_slot":    test_four_slot();
       "random_rw":    test_random_rw();

@@ -139,6 +139,7 @@
 
   // Serve the host for a while
   task automatic modes_settle(input int n);
+    /*verilator no_inline_task*/
     longint unsigned t0;
     t0 = cycle;
     while (cycle < t0 + n) begin
@@ -149,6 +150,7 @@
 
   // Submit one command, ring its SQ and wait for its completion
   task automatic modes_one(input int sqid, input int opcode, input int max_len, output tb_cmd c);
+    /*verilator no_inline_task*/
     c = host_gen_io(sqid, opcode, max_len, 0);
     host_submit(c);
     ring_sq(sqid);
@@ -156,6 +158,7 @@
   endtask
 
   task automatic modes_burst(input int sqid, input int n, input int opcode);
+    /*verilator no_inline_task*/
     for (int i = 0; i < n; i++) begin
       tb_cmd c;
       while (!sq_has_room(sqid)) begin
@@ -176,6 +179,7 @@
   endfunction
 
   task automatic modes_read_pba(output bit [32:0] pba);
+    /*verilator no_inline_task*/
     bit [31:0] r;
     bar0_read(REG_PBA, r);
     pba[31:0] = r;
@@ -184,6 +188,7 @@
   endtask
 
   task automatic modes_mask(input int v, input bit masked);
+    /*verilator no_inline_task*/
     if (!masked) msix_masked[v] = 0;
     bar0_write(REG_MSIX + 16 * v + 12, {31'd0, masked});
     if (masked) begin
@@ -196,6 +201,7 @@
   // irq_threshold: THR 3 coalesces four entries into one message
   // ---------------------------------------------------------------
   task automatic test_irq_threshold();
+    /*verilator no_inline_task*/
     bit ok;
     tb_cmd c;
     int base;
@@ -271,6 +277,7 @@
   // irq_time: the aggregation time counts from the first uncounted entry
   // ---------------------------------------------------------------
   task automatic test_irq_time();
+    /*verilator no_inline_task*/
     bit ok;
     int period;
     int lo;
@@ -368,6 +375,7 @@
   // irq_mask_unmask: vector mask, function mask and MSI-X enable
   // ---------------------------------------------------------------
   task automatic test_irq_mask_unmask();
+    /*verilator no_inline_task*/
     bit ok;
     bit [31:0] r;
     bit [32:0] pba;
@@ -489,6 +497,7 @@
   // irq_shared_vector: six CQs on one vector, and CQs without interrupts
   // ---------------------------------------------------------------
   task automatic test_irq_shared_vector();
+    /*verilator no_inline_task*/
     bit ok;
     bit [14:0] st;
     bit saved[NUM_Q];
@@ -548,6 +557,7 @@
   // shutdown_writes: CC.SHN with Writes outstanding at the FTL
   // ---------------------------------------------------------------
   task automatic test_shutdown_writes();
+    /*verilator no_inline_task*/
     bit ok;
     bit [31:0] r;
     int busy_writes;
@@ -648,6 +658,7 @@
   // ctrl_reset_full: CC.EN cleared with 128 tags busy and packets open
   // ---------------------------------------------------------------
   task automatic modes_check_kept(input int asq, input int acq, input int masked_a, input int masked_b);
+    /*verilator no_inline_task*/
     bit [31:0] r;
     int bad;
     bar0_read(REG_CC, r);
@@ -682,6 +693,7 @@
   endtask
 
   task automatic test_ctrl_reset_full();
+    /*verilator no_inline_task*/
     bit ok;
     bit [31:0] r;
     int busy;
@@ -800,6 +812,7 @@
   // rst_mid_traffic: the reset input under traffic, and the first cycle after it
   // ---------------------------------------------------------------
   task automatic modes_first_cycle_read(input int addr, output bit [31:0] data, output bit answered);
+    /*verilator no_inline_task*/
     longint unsigned t0;
     s_bar0_araddr <= addr[13:0];
     s_bar0_arvalid <= 1'b1;
@@ -816,6 +829,7 @@
   endtask
 
   task automatic modes_reset(input bit offer, input int cycles_in);
+    /*verilator no_inline_task*/
     bit [31:0] d_bar0;
     bit [31:0] d_fw;
     bit answered;
@@ -858,10 +872,12 @@
   endtask
 
   task automatic modes_fw_read(input int addr, output bit [31:0] data);
+    /*verilator no_inline_task*/
     u_fw.reg_read(addr, data);
   endtask
 
   task automatic test_rst_mid_traffic();
+    /*verilator no_inline_task*/
     bit ok;
     bit [31:0] r;
     longint unsigned t0;
@@ -981,6 +997,7 @@
   // fatal_errors: SQ fetch, CQ entry and MSI-X write errors
   // ---------------------------------------------------------------
   task automatic test_fatal_errors();
+    /*verilator no_inline_task*/
     bit ok;
     bit [31:0] r;
     expect_fatal = 1;
@@ -1052,6 +1069,7 @@
   // fetch_latency_idle, completion_latency_idle: every command of the run
   // ---------------------------------------------------------------
   task automatic test_latency_idle(input bit fetch);
+    /*verilator no_inline_task*/
     bit ok;
     int worst;
     int over;
@@ -1114,6 +1132,7 @@
   endtask
 
   task automatic run_modes_test(string name, output bit found);
+    /*verilator no_inline_task*/
     found = 1'b1;
     case (name)
       "irq_threshold":           test_irq_threshold();

@@ -38,6 +38,7 @@
 
   // Read an LBA range back and compare it with bytes saved earlier
   task automatic review_read_back(int sqid, longint unsigned slba, int len, ref byte unsigned old[$], input string what);
+    /*verilator no_inline_task*/
     tb_cmd rd;
     longint unsigned pages[$];
     int off;
@@ -59,6 +60,7 @@
 
   // Poll CSTS until RDY falls, returning the cycle it was seen low
   task automatic review_wait_rdy_low(input int limit, output longint unsigned t_low, output longint unsigned t_high);
+    /*verilator no_inline_task*/
     bit [31:0] r;
     longint unsigned t0;
     t0 = cycle;
@@ -78,6 +80,7 @@
   endtask
 
   task automatic review_watch_done();
+    /*verilator no_inline_task*/
     while (review_watch_on) begin
       @(posedge clk);
       if (review_watch_cmd != null && review_watch_cmd.ftl_seen && review_done_raise == 0 && s_media_done_valid &&
@@ -90,6 +93,7 @@
   // review_early_write_done: an early FTL error done is held until the last H2M beat
   // ---------------------------------------------------------------
   task automatic test_review_early_write_done();
+    /*verilator no_inline_task*/
     bit ok;
     int lens[4];
     int offs[4];
@@ -159,6 +163,7 @@
   // review_h2m_read_error: one host read beat with SLVERR flags its chunk
   // ---------------------------------------------------------------
   task automatic test_review_h2m_read_error();
+    /*verilator no_inline_task*/
     bit ok;
     int offs[4];
     int errs[4];
@@ -213,6 +218,7 @@
   // review_reset_waits_fw: CSTS.RDY and the queues wait for a late RESET_ACK
   // ---------------------------------------------------------------
   task automatic test_review_reset_waits_fw();
+    /*verilator no_inline_task*/
     bit ok;
     int busy_exp;
     int ar_mark;
@@ -327,6 +333,7 @@
   // review_defer_unblocks: deferred AERs free admin credit; a blocked CQ recreated
   // ---------------------------------------------------------------
   task automatic test_review_defer_unblocks();
+    /*verilator no_inline_task*/
     bit ok;
     bit [14:0] st;
     tb_cmd aer[3];
@@ -405,6 +412,7 @@
   // review_sqhd_covers: a 2-entry SQ on a busy shared CQ, one command at a time
   // ---------------------------------------------------------------
   task automatic test_review_sqhd_covers();
+    /*verilator no_inline_task*/
     bit ok;
     bit [14:0] st;
     tb_cmd cur;
@@ -469,6 +477,7 @@
   // review_bme_then_reset: bus mastering off between the two reads of a chunk, then CC.EN cleared
   // ---------------------------------------------------------------
   task automatic review_bme_monitor();
+    /*verilator no_inline_task*/
     bit first;
     bit ar_old;
     bit aw_old;
@@ -503,6 +512,7 @@
   endtask
 
   task automatic test_review_bme_then_reset();
+    /*verilator no_inline_task*/
     bit ok;
     start_models(8, 8, ok);
     if (!ok) return;
@@ -572,6 +582,7 @@
   // corner_shared_cq_full: four SQs on one 8-entry CQ, released by one doorbell
   // ---------------------------------------------------------------
   task automatic test_corner_shared_cq_full();
+    /*verilator no_inline_task*/
     bit ok;
     bit [14:0] st;
     longint unsigned t0;
@@ -622,6 +633,7 @@
   // corner_one_doorbell_ring: one doorbell fills a 1,024-entry SQ, one frees the CQ
   // ---------------------------------------------------------------
   task automatic test_corner_one_doorbell_ring();
+    /*verilator no_inline_task*/
     bit ok;
     bit [14:0] st;
     start_models(8, 8, ok);
@@ -688,6 +700,7 @@
   endfunction
 
   task automatic test_corner_recreate_stale();
+    /*verilator no_inline_task*/
     bit ok;
     bit [14:0] st;
     int lives[3];
@@ -736,6 +749,7 @@
   // corner_prp_pool: more list commands than pool slots, then 128 KiB back to back
   // ---------------------------------------------------------------
   task automatic test_corner_prp_pool();
+    /*verilator no_inline_task*/
     bit ok;
     int max_at_ftl;
     tb_cmd batch[$];
@@ -834,6 +848,7 @@
   // corner_cq_credit: 1,000 commands behind an unreaped 2-entry CQ
   // ---------------------------------------------------------------
   task automatic test_corner_cq_credit();
+    /*verilator no_inline_task*/
     bit ok;
     bit [14:0] st;
     int sent;
@@ -901,6 +916,7 @@
   // corner_arb_burst: arbitration burst 0 to 7 over four busy SQs
   // ---------------------------------------------------------------
   task automatic review_ar_monitor();
+    /*verilator no_inline_task*/
     while (review_ar_on) begin
       @(posedge clk);
       if (m_axi_arvalid && m_axi_arready && m_axi_arid == 2'd0) begin
@@ -915,6 +931,7 @@
   endtask
 
   task automatic test_corner_arb_burst();
+    /*verilator no_inline_task*/
     bit ok;
     int per_sq;
     per_sq = 40;
@@ -1003,6 +1020,7 @@
   endtask
 
   task automatic run_review_test(string name, output bit found);
+    /*verilator no_inline_task*/
     found = 1'b1;
     case (name)
       "review_early_write_done": test_review_early_write_done();

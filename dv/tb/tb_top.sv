@@ -333,6 +333,7 @@ module tb_top;
     string name;
     if (!$value$plusargs("TEST=%s", name)) name = "random_rw";
     if (!$value$plusargs("MAX_CYCLES=%d", limit)) limit = (name == "perf") ? 8000000 : 2000000;
+    if (!$value$plusargs("LAT_B_FLOOR=%d", lat_b_floor)) lat_b_floor = 0;
     wait (cycle >= limit);
     fail($sformatf("watchdog: test ran past %0d cycles", limit));
     dump_outstanding();
