@@ -151,6 +151,14 @@ block's packet in progress ends, drops every tag and raises ``media_abort_ack``.
 The block then lowers the request, and the FTL lowers the acknowledge. Dones that
 arrive during the abort are accepted and discarded.
 
+A media command that was already offered when the request rose stays offered until
+the FTL takes it, because a valid is never withdrawn; the FTL drops it with the
+other tags.
+
+The FTL names on ``s_axis_m2h`` and ``s_media_done`` only tags whose media command
+it has accepted and not yet completed. The block does not check this: a packet for
+another tag is written where that tag's last PRP entries point.
+
 Host registers (BAR0)
 ---------------------
 
