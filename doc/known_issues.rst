@@ -2,20 +2,82 @@ Known issues
 ============
 
 This is the one list of failing tests, missed targets, features not yet built and
-weaknesses found by probes or by reasoning. A failing test stays in the regression
-and is listed here as ``* Test ``name`` fails: reason``; the regression runner
-reads those lines and reports such a test as known instead of failing the run.
+weaknesses found by probes, tests or reasoning. A failing test stays in the
+regression and is listed here as ``* Test ``name`` fails: reason``; the regression
+runner reads those lines and reports such a test as known instead of failing the
+run.
 
 Failing tests
 -------------
 
-None listed yet.
+None. Every row of the unit and top-level test lists passes in ``make test``.
 
-Targets not yet measured or missed
-----------------------------------
+Checks not run in CI
+--------------------
 
-Features not yet built
-----------------------
+* Line and branch coverage (``make coverage``) is not part of ``make check``. The
+  top-level testbench under Verilator takes about 7 minutes to build and its rows run
+  about fifteen times slower than in the simulator used for tests (``top_perf_s1``
+  alone about 29 minutes), so the whole flow takes about 40 minutes on 8 cores,
+  past CI's half-hour aim. It is run by hand; the figure it gave is in the test
+  plan's coverage section with the commit it was measured on.
+* ``make model`` runs outside CI, as required. The ring model uses about three
+  quarters of its five-minute limit on 8 cores, so a slower machine may exceed it.
+* ``make synth``, ``make pnr``, ``equiv-synth``, ``equiv-route``, ``netlist-check``
+  and ``netlist-test`` run outside CI. Only ``four_slot`` runs on the synthesized
+  netlist. No DRC beyond the router's own and no LVS were run, because there is no
+  ASAP7 sign-off deck in the flow.
 
-Weaknesses
-----------
+Limits of the proofs and models
+-------------------------------
+
+* The formal proofs are split at the post interface into a context-store harness
+  and a completion-engine harness joined by a composition argument
+  (``formal/README.rst``), not one end-to-end proof. They leave out controller
+  reset, queue deletion and recreation, the ordering of a completion behind its
+  data, SQHD, status, DW0 and interrupt events. The store harness has no trace from
+  reset to its first wrap; its covers are written but not run.
+* The completion-path Murphi model runs with 2 tags, because 3 did not finish in
+  five minutes, so three-way request collisions are not checked. It leaves out
+  chunk resolution timing, early and late TLAST, H2M, deferred posts and resets.
+* The ring model checks deadlock freedom but not livelock outside its drain mode.
+
+Design weaknesses
+-----------------
+
+* The hold slack after routing is 6.4 ps at the fast corner (``make pnr``).
+* Dispatch to the PRP walker is in fetch order, so one command waiting for a PRP
+  list slot (8 in the pool) or a place in the 4-deep H2M write queue holds every
+  media command behind it. With 16 KiB commands the busy-tag count stays near 30 to
+  40 in ``ctrl_reset_full``; 4 KiB and 8 KiB commands reach 128.
+* M2H starts resolving a packet only when its first beat leaves the input skid
+  buffer, which costs about 10 to 14 cycles per packet. Back-to-back 4 KiB packets
+  reach about 93% of the write bus in the data mover's unit test.
+* M2H does not check that a stream packet names a tag in flight at the FTL; the
+  interface specification makes this the FTL's duty.
+* During a controller reset, H2M flags a chunk only when filler was used or a read
+  failed; a chunk it completes with real data leaves unflagged. EXOKAY counts as a
+  read error.
+* A mask write that reaches the interrupt unit after a message's commit point does
+  not stop that message. MSI-X table dwords read back undefined until written, so a
+  vector that fires before its entry is programmed sends to an undefined address.
+* A very fast event source (for example a storm of FTL protocol errors) loses
+  events; each loss sets the event log's overflow bit.
+* The next CQ entry's AW waits until the current entry's W is accepted; there is no
+  address pipelining across entries in the completion engine.
+* The firmware reads each command dword with its own command-store read; there is
+  no cache of the last word.
+
+Test weaknesses
+---------------
+
+* The throughput and latency tests use host memory that is always ready, with read
+  and write-response latencies of at most 20 cycles, and a zero-latency FTL.
+* The interrupt-order check requires only one entry of the vector since its last
+  message, and allows one message with no new entry right after a message that had
+  some (an entry counted after a fire can fire the vector again).
+* Data-read range checks allow whole 32-byte beats around a PRP range.
+* ``fw_irq`` is never compared with FW_IRQ_STATUS.
+* Filler chunks sent during an abort are not checked byte by byte.
+* Several unit testbenches were written by their unit's designer; the top-level
+  testbench and reference model were written from the specification alone.
