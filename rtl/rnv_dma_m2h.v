@@ -353,8 +353,14 @@ module rnv_dma_m2h (
     wire done_take = s_media_done_valid && s_media_done_ready;
     wire out_free = !done_valid_reg || done_ready;
     wire held_covered = held_covered_reg || (covered_reg == held_mark_reg);
-    wire held_go = held_valid_reg && held_covered && !h2m_open[held_tag_reg] && out_free && !ctl_stop;
-    wire bypass_go = done_take && !ctl_stop && (covered_reg == mark_now) && out_free;
+
+    // Keep every done back while the second burst lacks its address. The last stream beat
+    // leaves the skid in the first burst, yet its upper bytes (or, after an early tlast, the
+    // zero-strobe rest) still go out in the second, so the beat count alone is not enough.
+    wire aw_owed = in_stream && aw0_done_reg && has1_reg && !aw1_done_reg;
+    wire held_go = held_valid_reg && held_covered && !h2m_open[held_tag_reg] && out_free &&
+                   !ctl_stop && !aw_owed;
+    wire bypass_go = done_take && !ctl_stop && (covered_reg == mark_now) && out_free && !aw_owed;
     wire hold_new = done_take && !ctl_stop && !bypass_go;
 
     assign s_media_done_ready = live_reg && !held_valid_reg && (ctl_stop || pass_reg);

@@ -124,6 +124,12 @@ count already includes them. When nothing is uncovered and the output register i
 free, the done goes straight to ``done_*``; otherwise it waits in a one-entry hold
 register, and ``s_media_done_ready`` is low while that register is full.
 
+A done also waits while the packet in progress has its first burst's address
+issued and not its second. The last stream beat leaves the skid in the first burst,
+but its upper bytes (or, after an early ``tlast``, the zero-strobe rest of the
+packet) still go out in the second burst, so the beat count alone would let the
+fence miss that write.
+
 Controller reset
 ----------------
 
@@ -168,4 +174,4 @@ a media source that sends chunks in shuffled order with early, late and misplace
 packets, and a write unit model that counts writes (with random writes of other
 sources) and checks every strobed byte, every burst length and every fence. Both
 run controller resets at chosen points and reset input in mid-transfer followed by
-an access in the first cycle after reset. A run takes about 16 seconds.
+an access in the first cycle after reset. A run takes about 20 seconds.

@@ -120,6 +120,8 @@ module dma_m2h_bench (
     int bad_pct = 8;
     int phantom_pct = 5;
     int done_delay_max = 40;
+    int short_tail_pct = 0;
+    int gap_max = 0;
 
     // Command model
     logic [    `RNV_TAG_W-1:0] cmd_tag      [MAX_CMDS];
@@ -150,6 +152,7 @@ module dma_m2h_bench (
     int                        pkt_beats    [$];
     logic [   `RNV_DATA_W-1:0] pkt_data     [$][$];
     int                        src_beat = 0;
+    int                        src_gap = 0;
 
     // Expected host memory after the writes
     logic [               7:0] exp_byte     [longint unsigned];
@@ -284,12 +287,18 @@ module dma_m2h_bench (
                 blocks = $urandom_range(1, 8);
             end
             cmd_len[id] = 18'(blocks * 512);
-            case ($urandom_range(0, 4))
-                0: cmd_off[id] = 12'h000;
-                1: cmd_off[id] = 12'hFFC;
-                2: cmd_off[id] = 12'($urandom_range(0, 127) * 32);
-                default: cmd_off[id] = 12'($urandom_range(0, 1023) * 4);
-            endcase
+            // Offsets below one beat leave a full chunk with a second segment of rot bytes,
+            // which carries only the tail of the last stream beat
+            if (short_tail_pct != 0 && $urandom_range(0, 99) < short_tail_pct) begin
+                cmd_off[id] = 12'($urandom_range(1, 7) * 4);
+            end else begin
+                case ($urandom_range(0, 4))
+                    0: cmd_off[id] = 12'h000;
+                    1: cmd_off[id] = 12'hFFC;
+                    2: cmd_off[id] = 12'($urandom_range(0, 127) * 32);
+                    default: cmd_off[id] = 12'($urandom_range(0, 1023) * 4);
+                endcase
+            end
             for (int p = 0; p < MAX_PAGES; p++) begin
                 if (p > 0 && $urandom_range(0, 3) == 0) begin
                     cmd_page[id][p] = cmd_page[id][p-1] + 1'b1;
@@ -362,6 +371,7 @@ module dma_m2h_bench (
         pkt_beats.delete();
         pkt_data.delete();
         src_beat = 0;
+        src_gap = 0;
         done_queue_tag.delete();
         done_queue_time.delete();
         done_queue_status.delete();
@@ -395,12 +405,19 @@ module dma_m2h_bench (
                     void'(pkt_beats.pop_front());
                     void'(pkt_data.pop_front());
                     src_beat = 0;
+                    if (gap_max != 0) begin
+                        src_gap = $urandom_range(0, gap_max);
+                    end
                 end else begin
                     src_beat++;
                 end
             end
             if (!s_axis_m2h_tvalid || s_axis_m2h_tready) begin
-                if (pkt_id.size() != 0 && (!stop_mode || src_beat != 0) &&
+                if (src_gap != 0) begin
+                    // Idle between packets
+                    src_gap--;
+                    s_axis_m2h_tvalid <= 1'b0;
+                end else if (pkt_id.size() != 0 && (!stop_mode || src_beat != 0) &&
                     $urandom_range(0, 99) < t_valid_pct) begin
                     s_axis_m2h_tvalid <= 1'b1;
                     s_axis_m2h_tdata  <= pkt_data[0][src_beat];
@@ -603,6 +620,7 @@ module dma_m2h_bench (
     int cover_held = 0;
     int cover_bypass = 0;
     int cover_uncovered = 0;
+    int cover_owed = 0;
 
     always @(posedge clk) begin
         if (!rst) begin
@@ -613,6 +631,9 @@ module dma_m2h_bench (
             cover_held += dut.held_go;
             cover_bypass += dut.bypass_go;
             cover_uncovered += dut.held_valid_reg && !dut.held_covered && !ctl_stop;
+            cover_owed += dut.aw_owed && !ctl_stop &&
+                          ((dut.held_valid_reg && dut.held_covered) ||
+                           (dut.done_take && dut.covered_reg == dut.mark_now));
         end
     end
 
@@ -766,6 +787,15 @@ module dma_m2h_bench (
         phantom_pct = 0;
         bad_pct = 30;
         run_batch("eager dones", 30, 10);
+
+        // Exact packets whose last bytes go out in a second burst that waits for its address
+        aw_ready_pct = 1;
+        bad_pct = 0;
+        short_tail_pct = 100;
+        gap_max = 20;
+        run_batch("short second segments", 12, 60);
+        short_tail_pct = 0;
+        gap_max = 0;
         done_delay_max = 40;
         phantom_pct = 5;
         bad_pct = 8;
@@ -892,10 +922,12 @@ module dma_m2h_bench (
 
         $display("m2h: %0d dones forwarded, %0d held and %0d direct, %0d cycles waiting for addresses",
                  dones_forwarded, cover_held, cover_bypass, cover_uncovered);
+        $display("m2h: %0d cycles a covered done waited for a second address", cover_owed);
         $display("m2h: %0d early and %0d late packet ends, %0d second bursts given up, %0d packets dropped at a stop",
                  cover_early, cover_excess, cover_cancel, cover_stop_drop);
         check(cover_held != 0 && cover_bypass != 0 && cover_uncovered != 0 && cover_early != 0 && cover_excess != 0 &&
-              cover_cancel != 0 && cover_stop_drop != 0, "a corner case was never reached");
+              cover_cancel != 0 && cover_stop_drop != 0 && cover_owed != 0,
+              "a corner case was never reached");
         $display("m2h: %0d passed, %0d failed", passed, failed);
         finished = 1;
     end
