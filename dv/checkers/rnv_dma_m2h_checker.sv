@@ -192,6 +192,32 @@ module rnv_dma_m2h_checker (
         s_axis_m2h_tvalid && $stable(s_axis_m2h_tdata) && $stable(s_axis_m2h_tid) &&
         $stable(s_axis_m2h_tuser) && $stable(s_axis_m2h_tlast));
 
+    // No write of a tag after its done left, until a new packet of that tag starts
+    reg [`RNV_NUM_TAGS-1:0] done_left;
+    reg                     port_in_packet;
+    wire                    port_take = s_axis_m2h_tvalid && s_axis_m2h_tready;
+
+    always @(posedge clk) begin
+        if (rst || ctl_clear) begin
+            done_left      <= {`RNV_NUM_TAGS{1'b0}};
+            port_in_packet <= 1'b0;
+        end else begin
+            if (port_take) begin
+                port_in_packet <= !s_axis_m2h_tlast;
+            end
+            if (port_take && !port_in_packet) begin
+                done_left[s_axis_m2h_tid] <= 1'b0;
+            end
+            if (done_valid && done_ready) begin
+                done_left[done_tag] <= 1'b1;
+            end
+        end
+    end
+
+    a_no_write_after_done :
+    assert property (@(posedge clk) disable iff (rst || ctl_clear)
+        m2h_aw_valid && m2h_aw_ready |-> !done_left[m2h_aw_tag]);
+
     // Idle only with every burst finished
     a_idle :
     assert property (@(posedge clk) disable iff (rst || ctl_clear)
