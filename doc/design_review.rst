@@ -161,3 +161,13 @@ the protocol models.
      - SHST becomes 10 only when firmware writes SHUTDOWN_DONE, which it does after
        every outstanding command has completed.
      - ``shutdown``, ``shutdown_writes``
+   * - V1
+     - Found by the unit test run under Verilator for coverage: M2H forwarded a
+       media done once every accepted beat had left its skid buffer, but the last
+       beat's upper bytes (or the zero-strobe rest after an early TLAST) still went
+       out in the packet's second burst, so the done's fence missed that write.
+     - critical
+     - A done also waits while the packet in progress has issued its first burst's
+       address and not its second.
+     - dma unit test (short second segments); the M2H checker's
+       ``a_no_write_after_done``
