@@ -15,7 +15,7 @@ RNV_MACROS = fakeram_256x64 fakeram7_256x256 fakeram7_256x32 fakeregfile_128x64
 export ADDITIONAL_LEFS  = $(foreach macro,$(RNV_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(RNV_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY  = fake.*
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = 5 5
 
 # Corners, slow for setup and fast for hold
 export CORNER       = WC
@@ -24,7 +24,7 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
-export CORE_UTILIZATION = 45
+export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN      = 2
-export PLACE_DENSITY    = 0.60
+export PLACE_DENSITY    = 0.50
