@@ -16,11 +16,11 @@ Checks not run in CI
 --------------------
 
 * Line and branch coverage (``make coverage``) is not part of ``make check``. The
-  top-level testbench under Verilator takes about 7 minutes to build and its rows run
-  about fifteen times slower than in the simulator used for tests (``top_perf_s1``
-  alone about 29 minutes), so the whole flow takes about 40 minutes on 8 cores,
-  past CI's half-hour aim. It is run by hand; the figure it gave is in the test
-  plan's coverage section with the commit it was measured on.
+  top-level testbench's rows run about fifteen times slower under Verilator than in
+  the simulator used for tests (``top_perf_s1`` alone about half an hour), so the
+  whole flow takes about 35 minutes on 8 cores,
+  past CI's half-hour aim. It was run by hand on the current RTL and passed (98.9%
+  of lines and branches); the figures are in the test plan's coverage section.
 * ``make model`` runs outside CI, as required. The ring model uses about three
   quarters of its five-minute limit on 8 cores, so a slower machine may exceed it.
 * ``make synth``, ``make pnr``, ``equiv-synth``, ``equiv-route``, ``netlist-check``

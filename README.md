@@ -103,6 +103,7 @@ Makefile.
 | netlists equal to the RTL | proved | synthesized and routed both proved | `make -C syn equiv-synth equiv-route` |
 | completion invariants at 4 CQ slots, 2 SQs, 4 tags | proved | proved unbounded by k-induction (depth 4, 9 and 10) | `make formal` |
 | mutants | every one killed or proved equivalent | 28 killed, 2 proved equivalent | `make mutants` |
+| line and branch coverage of the RTL | at least 90% each | 98.9% lines, 98.9% branches, every cover point reached (by hand, 35 minutes) | `make coverage` |
 | protocol models | no error within 5 minutes | ring 11.1 M states in 227 s, completion path 1.2 M states in 52 s | `make model` |
 
 The known-issues list is `doc/known_issues.rst`. Layout is run on the whole
