@@ -48,10 +48,10 @@ lint-slang:
 
 # Self-checking unit and top-level tests
 test:
-	SIM_TEMPLATE='$(SIM_TEMPLATE)' $(PYTHON) dv/run_tests.py --build $(BUILD)/test --jobs $(JOBS) $(TEST_LISTS)
+	SIM_TEMPLATE='$(SIM_TEMPLATE)' SIM_RANDOM_INIT='$(SIM_RANDOM_INIT)' $(PYTHON) dv/run_tests.py --build $(BUILD)/test --jobs $(JOBS) $(TEST_LISTS)
 
 unit:
-	SIM_TEMPLATE='$(SIM_TEMPLATE)' $(PYTHON) dv/run_tests.py --build $(BUILD)/unit --jobs $(JOBS) dv/tests/unit_list.txt
+	SIM_TEMPLATE='$(SIM_TEMPLATE)' SIM_RANDOM_INIT='$(SIM_RANDOM_INIT)' $(PYTHON) dv/run_tests.py --build $(BUILD)/unit --jobs $(JOBS) dv/tests/unit_list.txt
 
 # Structural check: no latch, loop, undriven or multiply driven net
 elab:

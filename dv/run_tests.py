@@ -3,7 +3,9 @@
 
 Runs every row of the test lists through the simulator command given in the
 SIM_TEMPLATE environment variable and judges each run by its exit code and its
-closing line "N passed, M failed".
+closing line "N passed, M failed". A row whose options include the word
+random-init also gets SIM_RANDOM_INIT, which starts the design from a random
+state.
 """
 
 import argparse
@@ -28,13 +30,14 @@ def read_rows(paths):
                     continue
                 words = text.split()
                 if len(words) < 4:
-                    sys.exit(f"{path}:{number}: expected 'name filelist top seed [plusargs]'")
+                    sys.exit(f"{path}:{number}: expected 'name filelist top seed [options]'")
                 rows.append({
                     "name": words[0],
                     "filelist": words[1],
                     "top": words[2],
                     "seed": words[3],
-                    "plusargs": " ".join(words[4:]),
+                    "plusargs": " ".join(word for word in words[4:] if word != "random-init"),
+                    "random_init": "random-init" in words[4:],
                 })
     return rows
 
@@ -58,6 +61,11 @@ def run_row(row, template, build, timeout, cwd=None):
     log_path = os.path.join(build, row["name"] + ".log")
     row_build = os.path.join(build, row["name"])
     os.makedirs(row_build, exist_ok=True)
+    if row["random_init"]:
+        random_init = os.environ.get("SIM_RANDOM_INIT", "")
+        if not random_init:
+            sys.exit(f"run_tests: {row['name']} asks for a random start, but SIM_RANDOM_INIT is not set")
+        template = template + " " + random_init
     command = template.format(build=row_build, **row)
     start = time.time()
     try:
@@ -101,9 +109,6 @@ def main():
     template = os.environ.get("SIM_TEMPLATE", "")
     if not template:
         sys.exit("run_tests: SIM_TEMPLATE is not set, so no test can run")
-    extra = os.environ.get("SIM_EXTRA", "")
-    if extra:
-        template = template + " " + extra
     os.makedirs(args.build, exist_ok=True)
     rows = read_rows(args.lists)
     if args.only:
