@@ -13,9 +13,11 @@ import sys
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
-RESULT_LINE = re.compile(r"^(?:\w+: )?(\d+) passed, (\d+) failed")
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+import run_tests  # noqa: E402
+
+RESULT_LINE = run_tests.RESULT_LINE
 COVER_LINE = re.compile(r"^\s*cover\s+(\S+)\s+(\d+)\s*$")
-KNOWN_LINE = re.compile(r"^\* Test ``(\S+)`` fails: (.*)")
 
 # Testbench code carries no line coverage, which also keeps the build fast.
 # The checkers keep theirs, so that their cover properties are counted.
@@ -45,36 +47,11 @@ def log(text):
 # Test lists
 
 def read_rows(paths):
-    rows = []
-    for path in paths:
-        with open(os.path.join(ROOT, path)) as handle:
-            for number, line in enumerate(handle, 1):
-                text = line.split("#", 1)[0].strip()
-                if not text:
-                    continue
-                words = text.split()
-                if len(words) < 4:
-                    sys.exit(f"{path}:{number}: expected 'name filelist top seed [plusargs]'")
-                rows.append({
-                    "name": words[0],
-                    "filelist": words[1],
-                    "top": words[2],
-                    "seed": words[3],
-                    "plusargs": words[4:],
-                })
-    return rows
+    return run_tests.read_rows([os.path.join(ROOT, path) for path in paths])
 
 
 def read_known(path):
-    known = {}
-    full = os.path.join(ROOT, path)
-    if os.path.exists(full):
-        with open(full) as handle:
-            for line in handle:
-                match = KNOWN_LINE.match(line.strip())
-                if match:
-                    known[match.group(1)] = match.group(2)
-    return known
+    return run_tests.read_known(os.path.join(ROOT, path))
 
 
 def bench_key(row):
@@ -122,7 +99,7 @@ def run_row(row, binary, build, timeout):
     if os.path.exists(data_path):
         os.remove(data_path)
     command = [binary, f"+verilator+seed+{row['seed']}",
-               f"+verilator+coverage+file+{data_path}"] + row["plusargs"]
+               f"+verilator+coverage+file+{data_path}"] + row["plusargs"].split()
     start = time.time()
 
     # Write the log as the run goes, so that a long test can be followed
