@@ -10,7 +10,10 @@ line ``N passed, M failed``. A failed check, a failed assertion or the cycle
 watchdog (``+MAX_CYCLES``, 2,000,000 cycles by default and 8,000,000 for
 ``perf``) makes the run fail.
 
-The regression rows are in the top-level test list beside the unit-test list.
+The regression rows are in the top-level test list beside the unit-test list. A
+row with the word ``random-init`` starts the design from a random initial state
+instead of unknown values (``four_slot``, ``random_rw`` and ``reset_stress`` have
+such rows).
 
 Testbench
 ---------
