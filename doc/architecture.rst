@@ -145,34 +145,75 @@ Fetched entries (fetch to tracker)
     covers it, so SQHD always covers a command before it can complete.
 
 Dispatch (tracker to PRP walker)
-    Media commands (opcode 0x00, 0x01 or 0x02 from an I/O SQ) in fetch order, by
-    tag. Every other command goes to the firmware mailbox.
+    Media commands (opcode 0x00, 0x01 or 0x02 from an I/O SQ), by tag, in no set
+    order. ``disp_list`` marks a command that the tracker classed as needing a
+    PRP list. The tracker classes each kept entry from its opcode, PRP1 bits 11:0,
+    NLB and ``cfg_lbads``, with the walker's rule: a Read or Write of at most
+    128 KiB spanning 3 or 4 pages is a short list (2 or 3 entries, kept in the
+    command store), 5 pages or more a long list (kept in a pool slot), anything
+    else plain. The tracker raises ``disp_valid`` only from an empty output
+    register, and raises a listed command only while ``prp_list_free`` is high,
+    and a long list only while ``prp_slot_free`` is also high. Every other command
+    goes to the firmware mailbox.
 
-Command store read (PRP walker or registers to tracker)
-    ``*_cmd_req_addr`` is ``{tag, half}``; the response is that 256-bit word.
+List path state (PRP walker to tracker)
+    ``prp_list_free`` (registered) is high when no command is in the walker's list
+    path and none accepted with ``disp_list`` is still in the check stage.
+    ``prp_slot_free`` (registered) is high when a pool slot is free. The walker
+    holds at most one listed command, so a slot seen free when the tracker loads a
+    long list is still free when the walker allocates it.
+
+Command store access (PRP walker or registers to tracker)
+    ``*_cmd_req_addr`` is ``{tag, half}``; a read's response is that 256-bit word.
+    The walker's port also writes one 64-bit lane (``prp_cmd_req_write``,
+    ``prp_cmd_req_lane``, ``prp_cmd_req_wdata``); the tracker reads the word into
+    its response register, replaces the lane and writes the word back, because the
+    store macro has no write mask. A write answers with a response pulse once the
+    word is written. Fetch beats keep absolute priority on the store.
+
+Short lists in the command store
+    A list of 2 or 3 entries is written over fields that a media command no longer
+    needs once checked: entry 0 over PRP2 (word 1, lane 0), entries 1 and 2 over
+    command dwords 2 to 5 (word 0, lanes 1 and 2). So for every command without a
+    pool slot, page 1 is word 1 lane 0 (PRP2 for a two-page command), page 2 word 0
+    lane 1 and page 3 word 0 lane 2. CDW10 to CDW15, read again at issue, are not
+    touched.
 
 Tag table (PRP walker to tracker)
-    ``ttw`` writes the byte length and PRP slot of a tag; ``ttr`` reads them back.
+    ``ttw`` writes the byte length, the PRP slot and the Write flag of a tag;
+    ``ttr`` reads them back.
 
 Rejection (PRP walker to tracker)
     A completion request with ``rej_status`` for a command that failed a check or
     whose PRP list read failed. It never reached the media.
 
-Write queue (PRP walker to H2M)
-    ``h2m_cmd_tag`` and ``h2m_cmd_len`` of a Write, pushed after its media command
-    was accepted.
+Write start (PRP walker to H2M)
+    ``h2m_cmd_valid`` pulses with ``h2m_cmd_tag`` in the cycle a Write's media
+    command is accepted (valid and ready of ``m_media_cmd`` gated with the Write
+    opcode). H2M keeps a 128-bit pending vector and starts pending Writes round
+    robin by tag, so it never refuses a Write.
 
 Chunk resolution (H2M or M2H to PRP walker)
     A request names a tag and a 4 KiB chunk index. The response gives at most two
     host segments, each inside one host page: ``addr0``/``len0`` and ``addr1``/
     ``len1`` (``len1`` is 0 when there is one). ``len0 + len1`` is the chunk length
-    (4,096 except for the last chunk). ``*_res_rsp_err`` is set, and no segment
-    given, when the chunk lies past the command's length or the tag has no data.
+    (4,096 except for the last chunk), and ``*_res_rsp_last`` marks the command's
+    last chunk. ``*_res_rsp_err`` is set, and no segment given, when the chunk lies
+    past the command's length or the tag has no data, and on the M2H port also
+    when the tag is a Write.
 
 Open writes (H2M to M2H)
-    ``h2m_open[t]`` is set when H2M accepts Write t and cleared once the last beat
-    of its last chunk left on ``m_axis_h2m``. M2H holds a media done of tag t while
-    ``h2m_open[t]`` is set.
+    ``h2m_open[t]`` is high from the cycle ``h2m_cmd`` names Write t until the last
+    beat of its last chunk left on ``m_axis_h2m``. M2H holds a media done of tag t
+    while ``h2m_open[t]`` is set.
+
+Media accept (PRP walker to M2H)
+    ``media_acc_valid`` pulses with ``media_acc_tag`` in the cycle a media command
+    is accepted. M2H keeps the 128-bit vector of tags at the FTL: set the cycle
+    after the accept, cleared when a done of the tag is accepted, all cleared by
+    ``ctl_clear``. A packet whose first beat names a tag not at the FTL, and a done
+    for such a tag, are accepted and dropped with ``ftl_err``. A done is held while
+    a packet of its tag is open in M2H.
 
 Media done (M2H to tracker)
     ``done_tag``, ``done_status`` and ``done_fence``: the value ``wr_issue_count``
@@ -231,3 +272,61 @@ Idle reports (to registers)
     ``rd_idle``: no read outstanding. ``wr_idle``: no write accepted and unacknowledged
     and no burst open. ``h2m_idle``: no packet open and no read outstanding.
     ``m2h_idle``: no packet or burst open.
+
+Media dispatch
+--------------
+
+NVMe sets no order between commands, so the block dispatches media commands in
+whatever order keeps every resource busy. Three rules hold. An entry leaves the
+tracker's dispatch queue only after the consume that covers it, and then at once,
+whatever the state of the PRP walker. A media command waits only for resources it
+needs itself. Mailbox commands never wait for media dispatch.
+
+The dispatch queue (16 places, fetch order) keeps the release rule and nothing
+else. Its head leaves whenever the release count is not zero and ``ctl_stop`` is
+low. A mailbox head sets its tag's mailbox pending bit as before. A media head sets
+the tag's two-bit dispatch state to plain, short list or long list. A pick stage
+takes the lowest eligible tag above the last pick, else the lowest eligible tag
+(two instances of the finder, as in the mailbox), and loads it into the empty
+``disp_*`` register, clearing its state. Plain tags are always eligible, short
+lists while ``prp_list_free`` is high, long lists while ``prp_slot_free`` is also
+high.
+
+The PRP walker has three paths after its check stage.
+
+==============  ==================================================================
+path            job
+==============  ==================================================================
+plain           a rejected command, or one of at most two pages, goes from the
+                check stage straight to the issue stage
+list            a command with a list waits in the list holder while the list is
+                read; 2 or 3 entries are written into the command store, 4 or more
+                into a pool slot allocated when the walk starts
+issue           takes the plain token or the finished list holder, round robin;
+                writes the tag table, reads CDW10 to CDW15, raises the media
+                command or the rejection
+==============  ==================================================================
+
+Only one command is on the list path at a time, so the list reads of one command
+do not hold back plain commands, and a long list waiting for a slot is never loaded
+while a slot is busy. The issue stage waits only for ``m_media_cmd_ready``, which
+every media command needs. It no longer waits for H2M, because the Write start is
+a pulse into H2M's pending vector.
+
+M2H keeps the tags at the FTL as a 128-bit vector. The tag table gets a Write
+flag, so that a resolution on the M2H port fails for a Write.
+
+==================================  =======  ================================================
+change                              flops    reason
+==================================  =======  ================================================
+tracker dispatch state              +256     two bits a tag: plain, short list, long list
+tracker pick and class capture      +40      pick register, class stage, NLB and offset
+tracker lane write                  +70      64-bit lane data and lane in the request holder
+walker list holder                  +70      tag, opcode, NSID, length of the listed command
+H2M pending vector, less its queue  +30      128 pending bits replace the 4-place queue
+M2H tags at the FTL                 +130     one bit a tag, open packet tag
+total                               +600     budget 11,000, from 9,999 before the change
+==================================  =======  ================================================
+
+No memory is added. The figures are estimates from the register lists; the
+measured count is in the README under ``make synth``.

@@ -100,7 +100,13 @@ Media command
 ~~~~~~~~~~~~~
 
 One transfer per Read (0x02), Write (0x01) or Flush (0x00) on an I/O queue that
-passed every check.
+passed every check. NVMe sets no order between commands, so media commands reach
+the FTL in no set order. A command that waits for something only some commands
+need (a PRP list read, a list slot, room on ``m_axis_h2m``) does not hold back a
+command that does not need it: a command with no PRP list passes one whose list is
+being read, a list of up to three entries passes one that waits for a list slot,
+and Reads pass Writes whose data waits on ``m_axis_h2m``. While
+``m_media_cmd_ready`` is low, fetch and the firmware mailbox go on.
 
 =========================  =====  ============================================
 signal                     width  meaning
@@ -124,12 +130,18 @@ Packets of different tags may interleave only at packet boundaries, and one tag'
 chunks may come in any order. A packet, once started, is always finished.
 
 On ``m_axis_h2m`` the block sends each Write's chunks in order, after the FTL
-accepted the Write's media command. ``tuser[5]`` is valid on the ``tlast`` beat
-and flags a chunk that must not be stored: a host read of it returned an error,
-or it was finished with filler during a controller reset. The FTL discards a
-flagged chunk and keeps the old data for those blocks.
+accepted the Write's media command. Writes are sent in no set order.
+``tuser[5]`` is valid on the ``tlast`` beat and flags a chunk that must not be
+stored: a host read of it returned an error, or it was finished with filler during
+a controller reset. The FTL discards a flagged chunk and keeps the old data for
+those blocks. A chunk finished with filler has its full beat count. Each byte of
+it whose host read was issued on ``m_axi`` carries the host data, and every other
+byte is zero.
 
-On ``s_axis_m2h`` the FTL sends each Read chunk once.
+On ``s_axis_m2h`` the FTL sends each Read chunk once. A packet is dropped whole,
+with no host write, and logs FTL_PROTOCOL with its tag, when its first beat names
+a tag that is not at the FTL (see below) or is not a Read, or names a chunk
+outside its command.
 
 Media done
 ~~~~~~~~~~
@@ -155,9 +167,15 @@ A media command that was already offered when the request rose stays offered unt
 the FTL takes it, because a valid is never withdrawn; the FTL drops it with the
 other tags.
 
-The FTL names on ``s_axis_m2h`` and ``s_media_done`` only tags whose media command
-it has accepted and not yet completed. The block does not check this: a packet for
-another tag is written where that tag's last PRP entries point.
+Tags at the FTL
+~~~~~~~~~~~~~~~
+
+A tag is at the FTL from the cycle after its media command transfer until its
+done is accepted. A done that names a tag not at the FTL is accepted and dropped,
+and logs FTL_PROTOCOL with the tag. The block holds ``s_media_done_ready`` low for
+a tag while a packet of that tag is in progress on ``s_axis_m2h``, so that no
+beat of a command is written after its completion. A packet that is dropped
+leaves host memory unchanged.
 
 Host registers (BAR0)
 ---------------------
@@ -378,8 +396,9 @@ Mailbox
 
 MBX_HEAD names a command waiting for firmware. Firmware selects it with CMD_SEL,
 reads its dwords, and writes MBX_POP. Commands are not necessarily offered in
-fetch order. Firmware completes a command with POST_TAG, POST_STATUS and POST_DW0,
-then POST_GO; POST_RESULT.busy is 1 until the entry is written (or refused), and
+fetch order, and they are offered whatever the state of media dispatch. The dwords
+read for a tag that was not taken from the mailbox are undefined. Firmware
+completes a command with POST_TAG, POST_STATUS and POST_DW0, then POST_GO; POST_RESULT.busy is 1 until the entry is written (or refused), and
 only one post may be in progress, so a POST_GO while busy is ignored. A completion
 may be posted for any tag taken from the mailbox, in any order. Posting a tag that
 is not in use is a firmware error with undefined outcome. A write to MBX_POP while
@@ -451,8 +470,9 @@ type   name            reason, QID and value
 5      CTRL_RESET      CC.EN cleared; answer with RESET_ACK
 6      FATAL           value: 0 fetch read error, 1 CQ write error,
                        2 MSI-X write error, 3 CC check failed at enable
-7      FTL_PROTOCOL    value: tag; a stream packet ended early or late, or named
-                       a chunk outside its command
+7      FTL_PROTOCOL    value: tag; a stream packet ended early or late, named a
+                       chunk outside its command, or named a tag not at the FTL
+                       or not a Read; or a done named a tag not at the FTL
 =====  ==============  ===========================================================
 
 Firmware must answer ENABLE, SHUTDOWN and CTRL_RESET. Before RESET_ACK it stops
@@ -478,4 +498,10 @@ data, CQ and MSI-X writes                   one write ID, issued in completion o
 two commands with the same SQID and CID     both are executed and completed; the host must not
                                             reuse a CID still outstanding
 completions of one SQ                       in any order
+media commands, mailbox and Write data      in no set order; none waits for a resource that
+                                            only commands ahead of it need
+media command transfer and a done or        the tag is at the FTL from the cycle after the
+packet of the same tag                      transfer; a done or first beat before that is
+                                            dropped
+done and a packet of its tag in progress    the done waits until the packet's last beat
 ==========================================  ====================================================
