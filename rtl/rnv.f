@@ -4,6 +4,7 @@ rtl/common/rnv_skid.v
 rtl/common/rnv_rr_arb.v
 rtl/common/rnv_ram_sp.v
 rtl/common/rnv_ram_1r1w.v
+rtl/common/rnv_find.v
 rtl/rnv_axil_slave.v
 rtl/rnv_bar0_regs.v
 rtl/rnv_fw_regs.v
@@ -13,7 +14,6 @@ rtl/rnv_qctx_flags.v
 rtl/rnv_qctx_calc.v
 rtl/rnv_qctx.v
 rtl/rnv_sq_fetch.v
-rtl/rnv_tracker_find.v
 rtl/rnv_tracker_tags.v
 rtl/rnv_tracker_disp.v
 rtl/rnv_tracker_creq.v

@@ -162,7 +162,7 @@ module rnv_tracker_disp #(
     endgenerate
 
     // Pick the next pending tag round robin
-    rnv_tracker_find #(
+    rnv_find #(
         .N    (NUM_TAGS),
         .IDX_W(TAG_W)
     ) u_pend_find (
@@ -171,7 +171,7 @@ module rnv_tracker_disp #(
         .index(pend_first)
     );
 
-    rnv_tracker_find #(
+    rnv_find #(
         .N    (NUM_TAGS),
         .IDX_W(TAG_W)
     ) u_pend_above_find (

@@ -82,7 +82,7 @@ module rnv_tracker_tags #(
     assign busy_count = busy_count_reg;
 
     // Find the lowest free tag
-    rnv_tracker_find #(
+    rnv_find #(
         .N    (NUM_TAGS),
         .IDX_W(TAG_W)
     ) u_free_find (

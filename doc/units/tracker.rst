@@ -15,7 +15,7 @@ module                   contents
 ``rnv_tracker_tags``     busy and error vectors, free-tag pick, reservation credits
 ``rnv_tracker_disp``     dispatch queue, release count, ``disp_*``, mailbox
 ``rnv_tracker_creq``     fence FIFO, post and rejection holding registers, ``creq_*``
-``rnv_tracker_find``     lowest set bit of a vector, as a binary tree
+``rnv_find``             lowest set bit of a vector, as a binary tree (common)
 =======================  ================================================================
 
 Tags and reservations

@@ -3,7 +3,7 @@ rtl/common/rnv_fifo.v
 rtl/common/rnv_rr_arb.v
 rtl/common/rnv_ram_sp.v
 rtl/common/rnv_ram_1r1w.v
-rtl/rnv_tracker_find.v
+rtl/common/rnv_find.v
 rtl/rnv_tracker_tags.v
 rtl/rnv_tracker_disp.v
 rtl/rnv_tracker_creq.v

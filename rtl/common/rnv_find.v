@@ -1,5 +1,5 @@
-// Lowest set bit finder
-module rnv_tracker_find #(
+// Lowest set bit of a vector
+module rnv_find #(
     parameter N     = 128,
     parameter IDX_W = 7
 ) (
