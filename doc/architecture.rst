@@ -133,6 +133,9 @@ Tag reservation (fetch to tracker)
     reflects every earlier ``rsv``/``unrsv`` pulse from the next cycle on.
     ``rsv_valid`` reserves ``rsv_count`` (at most ``rsv_avail``) before a claim;
     ``unrsv_valid`` returns ``unrsv_count`` reservations that the claim did not grant.
+    ``rsv_avail_io`` is the same count for an I/O SQ: four less, floored at 0, while
+    any media command waits in the tracker's dispatch state. The fetch unit uses it
+    for every SQ but the admin SQ, and skips I/O SQs while it is 0.
     Each entry delivered by ``fbeat`` turns one reservation into a busy tag.
 
 Fetched entries (fetch to tracker)
@@ -146,30 +149,39 @@ Fetched entries (fetch to tracker)
 
 Dispatch (tracker to PRP walker)
     Media commands (opcode 0x00, 0x01 or 0x02 from an I/O SQ), by tag, in no set
-    order. ``disp_list`` marks a command that the tracker classed as needing a
-    PRP list. The tracker classes each kept entry from its opcode, PRP1 bits 11:0,
-    NLB and ``cfg_lbads``, with the walker's rule: a Read or Write of at most
-    128 KiB spanning 3 or 4 pages is a short list (2 or 3 entries, kept in the
-    command store), 5 pages or more a long list (kept in a pool slot), anything
-    else plain. The tracker raises ``disp_valid`` only from an empty output
-    register, and raises a listed command only while ``prp_list_free`` is high,
-    and a long list only while ``prp_slot_free`` is also high. Every other command
-    goes to the firmware mailbox.
+    order. ``disp_class`` is the class the tracker gave the command: 0 plain,
+    1 short list, 2 long list. The tracker classes each kept entry from its
+    opcode, PRP1 bits 11:0, NLB and ``cfg_lbads``, with the walker's rule: a Read or
+    Write of at most 128 KiB (the full ``(NLB + 1) << cfg_lbads``, not truncated)
+    spanning 3 or 4 pages is a short list (2 or 3 entries, kept in the command
+    store), 5 pages or more a long list (kept in a pool slot), anything else plain.
+    The walker rejects a command whose class at check differs with Invalid Field
+    (only a change of ``cfg_lbads`` in flight can cause it). The tracker raises
+    ``disp_valid`` only from an empty output register. It holds one list credit,
+    taken when it loads a listed command and returned by ``prp_list_done``, and
+    loads a listed command only with the credit, a long list only while
+    ``prp_slot_free`` is also high. Every other command goes to the firmware
+    mailbox.
 
 List path state (PRP walker to tracker)
-    ``prp_list_free`` (registered) is high when no command is in the walker's list
-    path and none accepted with ``disp_list`` is still in the check stage.
-    ``prp_slot_free`` (registered) is high when a pool slot is free. The walker
-    holds at most one listed command, so a slot seen free when the tracker loads a
-    long list is still free when the walker allocates it.
+    ``prp_list_done`` pulses once for every command accepted with a list class,
+    when it has left the walker (issued, or rejected by the check or the list
+    walk). ``prp_slot_free`` (registered) is high when a pool slot is free. The
+    credit keeps at most one listed command in the walker, and slots are only
+    taken by that command, so a slot seen free when the tracker loads a long list
+    is still free when the walker allocates it.
 
 Command store access (PRP walker or registers to tracker)
     ``*_cmd_req_addr`` is ``{tag, half}``; a read's response is that 256-bit word.
     The walker's port also writes one 64-bit lane (``prp_cmd_req_write``,
     ``prp_cmd_req_lane``, ``prp_cmd_req_wdata``); the tracker reads the word into
     its response register, replaces the lane and writes the word back, because the
-    store macro has no write mask. A write answers with a response pulse once the
-    word is written. Fetch beats keep absolute priority on the store.
+    store macro has no write mask. From that read until the write-back the store
+    serves no other read, so the response register keeps the word. A write answers
+    with a response pulse once the word is written. Fetch beats keep absolute
+    priority on the store, and never address a busy tag's words. Every request the
+    tracker has accepted on the store, the tag table or the mailbox lookup is
+    served and answered, also across ``ctl_clear``.
 
 Short lists in the command store
     A list of 2 or 3 entries is written over fields that a media command no longer
@@ -184,6 +196,8 @@ Tag table (PRP walker to tracker)
     ``ttr`` reads them back.
 
 Rejection (PRP walker to tracker)
+    The walker's rejection register is fed by the check stage and the list path
+    directly, round robin, so a rejection never waits for ``m_media_cmd_ready``.
     A completion request with ``rej_status`` for a command that failed a check or
     whose PRP list read failed. It never reached the media.
 
@@ -191,7 +205,11 @@ Write start (PRP walker to H2M)
     ``h2m_cmd_valid`` pulses with ``h2m_cmd_tag`` in the cycle a Write's media
     command is accepted (valid and ready of ``m_media_cmd`` gated with the Write
     opcode). H2M keeps a 128-bit pending vector and starts pending Writes round
-    robin by tag, so it never refuses a Write.
+    robin by tag, so it never refuses a Write. The Write whose done M2H holds
+    (``m2h_held_valid``, ``m2h_held_tag``) is started first. H2M starts the reads
+    of a chunk only when no chunk of its own is started and unsent, and only in a
+    cycle where ``m_axis_h2m_tready`` is high while ``tvalid`` is low, because a
+    refused R beat of ID 2 would stop the fetch and list reads behind it.
 
 Chunk resolution (H2M or M2H to PRP walker)
     A request names a tag and a 4 KiB chunk index. The response gives at most two
@@ -211,9 +229,12 @@ Media accept (PRP walker to M2H)
     ``media_acc_valid`` pulses with ``media_acc_tag`` in the cycle a media command
     is accepted. M2H keeps the 128-bit vector of tags at the FTL: set the cycle
     after the accept, cleared when a done of the tag is accepted, all cleared by
-    ``ctl_clear``. A packet whose first beat names a tag not at the FTL, and a done
-    for such a tag, are accepted and dropped with ``ftl_err``. A done is held while
-    a packet of its tag is open in M2H.
+    ``ctl_clear``. The check is made at the port, in the cycle a first beat is
+    accepted, and a drop bit travels with the packet. A packet whose first beat
+    names a tag not at the FTL, and a done for such a tag, are accepted and dropped
+    with ``ftl_evt_valid`` only. ``ftl_err_valid`` (which sets the tag's error bit)
+    is raised only for a tag at the FTL. A done is held while a packet of its tag
+    is open at the port; the fence then covers every beat of it.
 
 Media done (M2H to tracker)
     ``done_tag``, ``done_status`` and ``done_fence``: the value ``wr_issue_count``
@@ -289,8 +310,12 @@ the tag's two-bit dispatch state to plain, short list or long list. A pick stage
 takes the lowest eligible tag above the last pick, else the lowest eligible tag
 (two instances of the finder, as in the mailbox), and loads it into the empty
 ``disp_*`` register, clearing its state. Plain tags are always eligible, short
-lists while ``prp_list_free`` is high, long lists while ``prp_slot_free`` is also
-high.
+lists while the tracker holds the list credit, long lists while ``prp_slot_free``
+is also high.
+
+While any tag waits in dispatch state, ``rsv_avail_io`` keeps four tags back from
+the I/O SQs, so an admin command always finds a tag even when the FTL takes no
+media command. When nothing waits, I/O SQs may take all 128 tags.
 
 The PRP walker has three paths after its check stage.
 
@@ -304,12 +329,14 @@ list            a command with a list waits in the list holder while the list is
                 into a pool slot allocated when the walk starts
 issue           takes the plain token or the finished list holder, round robin;
                 writes the tag table, reads CDW10 to CDW15, raises the media
-                command or the rejection
+                command
+reject          a register fed by the check stage and the list path, round robin,
+                so that a rejection never waits for ``m_media_cmd_ready``
 ==============  ==================================================================
 
 Only one command is on the list path at a time, so the list reads of one command
-do not hold back plain commands, and a long list waiting for a slot is never loaded
-while a slot is busy. The issue stage waits only for ``m_media_cmd_ready``, which
+do not hold back plain commands, and a long list is never loaded while no slot is
+free. The issue stage waits only for ``m_media_cmd_ready``, which
 every media command needs. It no longer waits for H2M, because the Write start is
 a pulse into H2M's pending vector.
 
@@ -320,12 +347,15 @@ flag, so that a resolution on the M2H port fails for a Write.
 change                              flops    reason
 ==================================  =======  ================================================
 tracker dispatch state              +256     two bits a tag: plain, short list, long list
-tracker pick and class capture      +40      pick register, class stage, NLB and offset
-tracker lane write                  +70      64-bit lane data and lane in the request holder
-walker list holder                  +70      tag, opcode, NSID, length of the listed command
-H2M pending vector, less its queue  +30      128 pending bits replace the 4-place queue
-M2H tags at the FTL                 +130     one bit a tag, open packet tag
-total                               +600     budget 11,000, from 9,999 before the change
+tracker class in the queue          +32      two bits in each of the 16 places
+tracker pick and class capture      +55      pick register, class stage, NLB and offset
+tracker lane write                  +67      64-bit lane data and lane in the request holder
+tracker credits, admin reserve      +4       list credit, media-waiting flag
+walker list holder                  +65      tag, opcode, NSID, length of the listed command
+walker rejection register           +25      fed by the check stage and the list path
+H2M pending vector, less its queue  +100     128 pending bits replace 4 places of tag only
+M2H tags at the FTL                 +145     one bit a tag, drop bit, port packet tag
+total                               +750     budget 11,000, from 9,999 before the change
 ==================================  =======  ================================================
 
 No memory is added. The figures are estimates from the register lists; the

@@ -130,7 +130,14 @@ Packets of different tags may interleave only at packet boundaries, and one tag'
 chunks may come in any order. A packet, once started, is always finished.
 
 On ``m_axis_h2m`` the block sends each Write's chunks in order, after the FTL
-accepted the Write's media command. Writes are sent in no set order.
+accepted the Write's media command. Writes are sent in no set order, except that
+a Write whose done the block holds is sent next. The host read channel is shared
+with SQ fetches and list reads, so H2M starts the host reads of a chunk only when
+no other chunk of its own is started and unsent, and only in a cycle where
+``m_axis_h2m_tready`` is high while ``tvalid`` is low. Having shown ``tready`` so,
+the FTL must accept the next packet whole, with ``tready`` low for at most 16
+cycles at a time. Between packets the FTL may hold ``tready`` low for as long as it
+needs.
 ``tuser[5]`` is valid on the ``tlast`` beat and flags a chunk that must not be
 stored: a host read of it returned an error, or it was finished with filler during
 a controller reset. The FTL discards a flagged chunk and keeps the old data for
@@ -138,7 +145,10 @@ those blocks. A chunk finished with filler has its full beat count. Each byte of
 it whose host read was issued on ``m_axi`` carries the host data, and every other
 byte is zero.
 
-On ``s_axis_m2h`` the FTL sends each Read chunk once. A packet is dropped whole,
+On ``s_axis_m2h`` the FTL sends each Read chunk once. Once it has sent a packet's
+first beat, it sends the rest with ``tvalid`` low for at most 16 cycles at a time,
+because the packet's host writes hold the single write ID, and CQ entries and
+MSI-X messages wait behind them. A packet is dropped whole,
 with no host write, and logs FTL_PROTOCOL with its tag, when its first beat names
 a tag that is not at the FTL (see below) or is not a Read, or names a chunk
 outside its command.
@@ -148,7 +158,7 @@ Media done
 
 ``s_media_done_tag`` and ``s_media_done_status`` (15 bits, the NVMe status field
 {DNR, M, CRD, SCT, SC}) end a media command. The FTL gives done for a Read only
-after the last beat of its last chunk was accepted. It may give done for a Write
+after the last beat of every chunk of the Read was accepted. It may give done for a Write
 at any time after the command was accepted, including early with an error; the
 block holds ``s_media_done_ready`` low for that tag until the Write's last chunk
 has left ``m_axis_h2m``. The FTL must go on accepting ``m_axis_h2m`` while a done is
@@ -171,8 +181,14 @@ Tags at the FTL
 ~~~~~~~~~~~~~~~
 
 A tag is at the FTL from the cycle after its media command transfer until its
-done is accepted. A done that names a tag not at the FTL is accepted and dropped,
-and logs FTL_PROTOCOL with the tag. The block holds ``s_media_done_ready`` low for
+done is accepted. A packet is checked in the cycle its first beat is accepted; when
+a done of the same tag is accepted in that cycle, the packet is dropped. A done that
+names a tag not at the FTL is accepted and dropped, and logs FTL_PROTOCOL with the
+tag. A dropped done or packet that names a tag not at the FTL changes no command's
+completion. A packet dropped for a tag at the FTL (a Write, or a chunk outside the
+command) and a packet that ends early or late give that command Data Transfer
+Error. While a controller reset is in progress, dones and packets are discarded
+without FTL_PROTOCOL. The block holds ``s_media_done_ready`` low for
 a tag while a packet of that tag is in progress on ``s_axis_m2h``, so that no
 beat of a command is written after its completion. A packet that is dropped
 leaves host memory unchanged.
@@ -269,7 +285,9 @@ Command processing
 ------------------
 
 The block fetches SQs round robin, keeping one SQ for up to 2^AB commands (AB
-from firmware, 7 means no limit), and reads up to four entries at a time. An SQ
+from firmware, 7 means no limit), and reads up to four entries at a time. While
+media commands wait to be dispatched, I/O SQs are fetched only while more than
+four tags are free, so that commands on the admin SQ always find a tag. An SQ
 is skipped while its CQ has no free slot that is not already promised to a
 fetched command, so a full CQ holds no tags and stalls only its own SQs. SQHD in
 an entry covers at least the command it completes.
@@ -434,6 +452,9 @@ QOP_CMD opcodes 0, 6 and 7, and a QOP_CMD written while busy, are ignored. Creat
 and delete with QID 0 are refused with BAD_QID because the admin queues belong to
 the enable sequence; defer takes QID 0, because an Asynchronous Event Request
 arrives on the admin SQ. NS_CFG.LBADS keeps its value when written outside 9 to 12.
+A write of NS_CFG.LBADS while Reads or Writes are outstanding may fail some of them
+with Invalid Field in Command, because the block sizes a command both when it is
+fetched and when it is checked.
 
 Delete SQ stops fetching from the SQ at once and returns OK. Commands already
 fetched from it complete normally; when the last completes (or at once if none is
@@ -499,7 +520,7 @@ two commands with the same SQID and CID     both are executed and completed; the
                                             reuse a CID still outstanding
 completions of one SQ                       in any order
 media commands, mailbox and Write data      in no set order; none waits for a resource that
-                                            only commands ahead of it need
+                                            only other commands need
 media command transfer and a done or        the tag is at the FTL from the cycle after the
 packet of the same tag                      transfer; a done or first beat before that is
                                             dropped
