@@ -57,7 +57,25 @@ firmware model     Serves the event log and the mailbox through the firmware sla
                    Get and Set Features, a deferred Asynchronous Event Request posted on
                    an invalid doorbell, and Invalid Command Opcode for everything else.
                    It checks that every mailbox command is outstanding, offered once,
-                   not a media command, and carries the 16 dwords the host wrote.
+                   not a media command, and carries the 16 dwords the host wrote. When
+                   idle it waits for ``fw_irq`` and polls only every 1,024 cycles. After
+                   one in ten FW_IRQ_STATUS reads with a bit set it disables some pending
+                   bits in FW_IRQ_ENABLE, reads the status twice and enables both again.
+interrupt monitor  Compares ``fw_irq`` with every FW_IRQ_STATUS read and the enable last
+                   written: the OR of status AND enable must appear on ``fw_irq`` in some
+                   cycle from the AR handshake to the first RVALID cycle. When a status
+                   read shows no enabled bit, ``fw_irq`` must have stayed low since the
+                   later of the previous such read and the last pop or enable write.
+                   ``fw_irq`` must rise after each change of CC.EN and after each SQ fetch
+                   that carries a mailbox command (see the decisions below). FW_IRQ_ENABLE
+                   must read back as written. A test fails if no status read expected
+                   ``fw_irq`` high or ``fw_irq`` never rose.
+H2M monitor        Checks every byte of every H2M packet against host memory and the ID 2
+                   reads accepted on ``m_axi`` for the same command: a byte whose read was
+                   issued carries the host data, and any other byte is zero, may only
+                   appear during a controller reset, and needs ``tuser[5]``. Bytes of a
+                   beat that answered SLVERR are not compared, and a chunk with such a
+                   beat and no filler is checked only for its flag.
 reference model    Predicts each command's completion: status from the check table, the
                    FTL's status, injected data errors or the admin rules, DW0, and that
                    SQHD lies between the last known head and the tail doorbell and has
@@ -88,6 +106,20 @@ Decisions where the specification leaves room
 - A chunk touching a page that answered a read error must carry ``tuser[5]``, and
   no other chunk may, except during a controller reset.
 - An H2M packet may not start later than two cycles after the abort request.
+- The FW_IRQ_STATUS value is sampled between the AR handshake and the first
+  RVALID cycle, so ``fw_irq`` is compared over that window. A write to
+  FW_IRQ_ENABLE, MBX_POP or EVT_POP has taken effect on ``fw_irq`` two cycles
+  after its write response.
+- ``fw_irq`` must be high within 64 cycles of the write response of a CC write
+  that changes CC.EN, because each such change logs an event. It must be high
+  within 20,000 cycles of the last beat of an SQ fetch that carries an admin
+  command or an I/O command other than Read, Write and Flush. The second bound
+  is a progress bound, since the specification gives the mailbox no latency.
+  Both are dropped when the bit is disabled or a controller reset starts.
+- A controller reset lasts, for the H2M monitor, from the CC write that clears
+  CC.EN until the CC write that sets it again. A byte counts as read when an ID 2
+  AR of the same command that covers its 32-byte host beat was accepted before
+  the byte was sent.
 - The host zeroes a CQ ring before it creates the queue, as a driver does.
 - Once the aggregation time has passed, a vector with an unreported entry must
   have sent its message (checked only in ``coalesce_time``; elsewhere a missing
@@ -221,7 +253,8 @@ review_bme_then_reset     A 4 KiB Write with a PRP1 offset of 0x800. ``bus_maste
                           falls while the first of the chunk's two data reads waits for
                           AR ready, then CC.EN is cleared. CSTS.RDY must fall within
                           10,000 cycles, no AR or AW raised after the fall may be
-                          accepted, and the H2M packet must end with all 128 beats.
+                          accepted, and the H2M packet must end with all 128 beats. The
+                          H2M monitor must see filler bytes in the run.
 corner_shared_cq_full     Four SQs with 10 commands each on one 8-entry CQ that the host
                           does not release. Seven entries are written, every SQ still has
                           work, one head doorbell frees the ring, and all 40 entries land
@@ -309,6 +342,12 @@ fetch_latency_idle        50 single commands on an idle block, each on its own d
                           which the doorbell's AW and W were both taken, for every command.
 completion_latency_idle   The same run: every CQ entry AW must start within 12 cycles of the
                           later of the done handshake and the last data B.
+perf_pcie                 The throughput run of ``perf`` behind a host that answers reads in
+                          250 to 350 cycles and writes in 80 to 120, with AR, AW and W ready
+                          and R and B valid in 80% of cycles. It prints cycles per
+                          completion against the target of 200, and the use of the write
+                          channel, the unacknowledged writes and the SQ fetches it saw at
+                          the ports.
 ========================  ================================================================
 
 Targets measured
@@ -327,7 +366,8 @@ completion latency            12 cycles to the CQ AW       perf, from the later 
 throughput                    200 cycles per completion    perf, 20,000 Reads of 4 KiB,
                                                            host read and B latency up to
                                                            20 cycles, data compared on
-                                                           every 16th Read
+                                                           every 16th Read; perf_pcie, the
+                                                           same behind a PCIe-like host
 ============================  ===========================  ==============================
 
 Cover points
@@ -358,6 +398,7 @@ abort_during_h2m_packet       the abort arrives inside an H2M packet
 abort_with_work_pending       tags are dropped with work left
 deferred_post_cq_full         a deferred post finds its CQ full
 bme_h2m_packet_half_sent      an H2M packet is half sent when bus mastering stops
+h2m_filler_chunk              an H2M chunk is finished with filler
 prp_pool_commands_waiting     list commands wait while 8 are at the FTL
 ============================  ==================================================
 

@@ -18,4 +18,6 @@ dv/tb/tb_pkg.sv
 dv/tb/tb_axi_mem.sv
 dv/tb/tb_ftl.sv
 dv/tb/tb_fw.sv
+dv/tb/tb_fw_irq_mon.sv
+dv/tb/tb_h2m_mon.sv
 dv/tb/tb_top.sv

@@ -71,6 +71,10 @@ module tb_axi_mem (
   int outstanding_wr;
   int outstanding_rd2;
 
+  // PCIe-like host: read latency floor, and percent of cycles a due write response is offered
+  int lat_rd_floor = 0;
+  int bp_bvalid = 100;
+
   int stat_ar;
   int stat_aw;
   int stat_rbeats;
@@ -168,7 +172,7 @@ module tb_axi_mem (
         r.addr = araddr;
         r.len = arlen;
         r.beat = 0;
-        r.due = cycle + $urandom_range(lat_rd_max, 1);
+        r.due = cycle + lat_rd_floor + $urandom_range(lat_rd_max, 1);
         r.err = rd_err_range(araddr, arlen);
         if (arid == 0) rd_q0.push_back(r);
         else if (arid == 1) rd_q1.push_back(r);
@@ -265,11 +269,11 @@ module tb_axi_mem (
         void'(b_err.pop_front());
         outstanding_wr--;
         bvalid <= 1'b0;
-        if (b_due.size() > 0 && b_due[0] <= cycle && $urandom_range(1)) begin
+        if (b_due.size() > 0 && b_due[0] <= cycle && $urandom_range(1) && (bp_bvalid >= 100 || $urandom_range(99) < bp_bvalid)) begin
           bvalid <= 1'b1;
           bresp <= b_err[0] ? 2'b10 : 2'b00;
         end
-      end else if (!bvalid && b_due.size() > 0 && b_due[0] <= cycle) begin
+      end else if (!bvalid && b_due.size() > 0 && b_due[0] <= cycle && (bp_bvalid >= 100 || $urandom_range(99) < bp_bvalid)) begin
         bvalid <= 1'b1;
         bid <= 2'd0;
         bresp <= b_err[0] ? 2'b10 : 2'b00;

@@ -48,6 +48,10 @@ module tb_fw (
   int stat_posts;
   int stat_events;
   int fw_epoch;
+  // percent of non-empty status reads followed by a look with some interrupt bits disabled
+  int irq_mask_pct = 10;
+  // cycles an idle firmware waits for fw_irq before it polls again
+  int idle_wait = 1024;
 
   function automatic bit dead();
     return rst || (rst_epoch != fw_epoch);
@@ -134,7 +138,10 @@ module tb_fw (
   endfunction
 
   task automatic configure();
+    bit [31:0] r;
     reg_write(FW_IRQ_ENABLE, 32'h3);
+    // read back for the interrupt monitor
+    reg_read(FW_IRQ_ENABLE, r);
     reg_write(FW_NS_CFG, cfg_lbads);
     reg_write(FW_NN, cfg_nn);
     reg_write(FW_ARB_CFG, cfg_ab);
@@ -383,6 +390,22 @@ module tb_fw (
     pending.push_back(m);
   endtask
 
+  // Disable some pending interrupt bits for a moment, then restore both
+  task automatic irq_mask_look(input bit [1:0] set_bits);
+    bit [1:0] mask;
+    bit [31:0] st;
+    case ($urandom_range(2))
+      0: mask = 2'b00;
+      1: mask = ~set_bits;
+      default: mask = set_bits[0] ? 2'b10 : 2'b01;
+    endcase
+    reg_write(FW_IRQ_ENABLE, mask);
+    reg_read(FW_IRQ_STATUS, st);
+    repeat ($urandom_range(20)) @(posedge clk);
+    reg_read(FW_IRQ_STATUS, st);
+    reg_write(FW_IRQ_ENABLE, 32'h3);
+  endtask
+
   // Main loop
   task automatic run();
     bit [31:0] st;
@@ -411,6 +434,8 @@ module tb_fw (
         reconfig_req = 0;
       end
       reg_read(FW_IRQ_STATUS, st);
+      if (dead()) continue;
+      if (st[1:0] != 0 && $urandom_range(99) < irq_mask_pct) irq_mask_look(st[1:0]);
       if (dead()) continue;
       if (st[1]) begin
         reg_read(FW_EVT_HEAD, e);
@@ -449,10 +474,13 @@ module tb_fw (
           reg_write(FW_CTRL, 32'h2);
         end
       end
+      // Sleep on fw_irq, polling sooner only for work that raises no interrupt
       if (st[1:0] == 0 && pending.size() == 0) begin
         int n;
+        int limit;
+        limit = (shutdown_pending || retry_tags.size() > 0) ? 64 : idle_wait;
         n = 0;
-        while (!fw_irq && n < 64 && !dead()) begin
+        while (!fw_irq && n < limit && !busy_query && !reconfig_req && !dead()) begin
           @(posedge clk);
           n++;
         end

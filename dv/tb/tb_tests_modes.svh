@@ -1131,6 +1131,159 @@
     foreach (hist[l]) $display("  %3d cycles: %0d commands", l, hist[l]);
   endtask
 
+  // ---------------------------------------------------------------
+  // perf_pcie: throughput behind host memory with PCIe-like latency and backpressure
+  // ---------------------------------------------------------------
+  bit modes_bus_on;
+  longint unsigned modes_bus_cycles;
+  longint unsigned modes_w_beats;
+  longint unsigned modes_w_stall;
+  longint unsigned modes_w_idle;
+  longint unsigned modes_aw_data;
+  longint unsigned modes_aw_data_beats;
+  longint unsigned modes_aw_cq;
+  longint unsigned modes_aw_msix;
+  longint unsigned modes_aw_stall;
+  longint modes_wr_open_sum;
+  longint unsigned modes_wr_full;
+  longint modes_rd0_open_sum;
+  longint unsigned modes_rd0_reads;
+  longint unsigned modes_m2h_beats;
+  longint unsigned modes_m2h_stall;
+  int modes_wr_open;
+  int modes_rd0_open;
+
+  // Count bus use from the ports while the throughput run lasts
+  task automatic modes_bus_sample();
+    /*verilator no_inline_task*/
+    modes_wr_open = u_mem.outstanding_wr;
+    modes_rd0_open = u_mem.rd_q0.size();
+    while (modes_bus_on) begin
+      @(posedge clk);
+      modes_bus_cycles++;
+      if (m_axi_wvalid && m_axi_wready) modes_w_beats++;
+      else if (m_axi_wvalid) modes_w_stall++;
+      else modes_w_idle++;
+      if (m_axi_awvalid && !m_axi_awready) modes_aw_stall++;
+      if (m_axi_awvalid && m_axi_awready) begin
+        modes_wr_open++;
+        if (ring_page_cq.exists(m_axi_awaddr >> 12)) modes_aw_cq++;
+        else if ((m_axi_awaddr >> 12) == (MSIX_BASE >> 12)) modes_aw_msix++;
+        else begin
+          modes_aw_data++;
+          modes_aw_data_beats += m_axi_awlen + 1;
+        end
+      end
+      if (m_axi_bvalid && m_axi_bready) modes_wr_open--;
+      if (m_axi_arvalid && m_axi_arready && m_axi_arid == 2'd0) begin
+        modes_rd0_open++;
+        modes_rd0_reads++;
+      end
+      if (m_axi_rvalid && m_axi_rready && m_axi_rid == 2'd0 && m_axi_rlast) modes_rd0_open--;
+      if (s_axis_m2h_tvalid && s_axis_m2h_tready) modes_m2h_beats++;
+      else if (s_axis_m2h_tvalid) modes_m2h_stall++;
+      modes_wr_open_sum += modes_wr_open;
+      if (modes_wr_open >= 16) modes_wr_full++;
+      modes_rd0_open_sum += modes_rd0_open;
+    end
+  endtask
+
+  function automatic real modes_pct(longint unsigned part, longint unsigned whole);
+    return (whole == 0) ? 0.0 : 100.0 * real'(part) / real'(whole);
+  endfunction
+
+  task automatic test_perf_pcie();
+    /*verilator no_inline_task*/
+    bit ok;
+    int ncmd;
+    int sent;
+    int printed;
+    int done;
+    longint unsigned t0;
+    longint unsigned c0;
+    real per_cmd;
+    if (!$value$plusargs("NCMD=%d", ncmd)) ncmd = 20000;
+    bp_media_cmd = 100;
+    bp_h2m = 100;
+    bp_m2h = 100;
+    ftl_done_lat_max = 0;
+    data_check_every = 16;
+    // reads answered in 250 to 350 cycles, writes in 80 to 120, every channel throttled to 80%
+    u_mem.lat_rd_floor = 249;
+    lat_rd_max = 101;
+    lat_b_floor = 79;
+    lat_b_max = 41;
+    bp_arready = 80;
+    bp_awready = 80;
+    bp_wready = 80;
+    bp_rvalid = 80;
+    u_mem.bp_bvalid = 80;
+    start_models(16, 16, ok);
+    if (!ok) return;
+    for (int q = 1; q <= 4; q++) begin
+      bit [14:0] st;
+      host_create_cq(q, 256, q, 1, st);
+      check(st == ST_OK, $sformatf("create CQ%0d status 0x%0h", q, st));
+    end
+    for (int q = 1; q <= 8; q++) begin
+      bit [14:0] st;
+      host_create_sq(q, 256, ((q - 1) % 4) + 1, st);
+      check(st == ST_OK, $sformatf("create SQ%0d status 0x%0h", q, st));
+    end
+
+    // 4 KiB Reads, up to 128 outstanding
+    host_rel_pct = 100;
+    sq_db_pct = 100;
+    t0 = cycle;
+    c0 = n_completed;
+    sent = 0;
+    printed = 0;
+    modes_bus_on = 1;
+    fork
+      modes_bus_sample();
+    join_none
+    while (sent < ncmd && !stalled) begin
+      host_service();
+      for (int i = 0; i < 8 && sent < ncmd && n_outstanding < 128; i++) begin
+        int q;
+        tb_cmd c;
+        q = host_pick_sq();
+        if (q < 0) break;
+        c = new_cmd(q, 2);
+        build_io(c, 4096, 0, 0);
+        ref_media_predict(c);
+        host_submit(c);
+        sent++;
+      end
+      if (sent >= printed + 2000) begin
+        printed = sent;
+        $display("[%0d] perf_pcie: %0d submitted, %0d completed", cycle, sent, n_completed - c0);
+      end
+      wait_cycles(1);
+    end
+    host_wait_idle();
+    modes_bus_on = 0;
+    done = n_completed - c0;
+    per_cmd = real'(cycle - t0) / real'(done);
+    $display("[%0d] perf_pcie: %0d Reads of 4 KiB in %0d cycles, %0.1f cycles per completion (target 200)",
+             cycle, done, cycle - t0, per_cmd);
+    $display("[%0d] perf_pcie: W beats in %0.1f%% of cycles, W valid and not ready %0.1f%%, W idle %0.1f%%, AW valid and not ready %0.1f%%",
+             cycle, modes_pct(modes_w_beats, modes_bus_cycles), modes_pct(modes_w_stall, modes_bus_cycles),
+             modes_pct(modes_w_idle, modes_bus_cycles), modes_pct(modes_aw_stall, modes_bus_cycles));
+    $display("[%0d] perf_pcie: %0d data AWs of %0.1f beats on average, %0d CQ entry AWs, %0d MSI-X AWs",
+             cycle, modes_aw_data, (modes_aw_data == 0) ? 0.0 : real'(modes_aw_data_beats) / real'(modes_aw_data),
+             modes_aw_cq, modes_aw_msix);
+    $display("[%0d] perf_pcie: %0.2f writes unacknowledged on average, 16 of them in %0.1f%% of cycles",
+             cycle, real'(modes_wr_open_sum) / real'(modes_bus_cycles), modes_pct(modes_wr_full, modes_bus_cycles));
+    $display("[%0d] perf_pcie: %0d SQ fetch reads, %0.2f entries each, %0.2f outstanding on average",
+             cycle, modes_rd0_reads, (modes_rd0_reads == 0) ? 0.0 : real'(done) / real'(modes_rd0_reads),
+             real'(modes_rd0_open_sum) / real'(modes_bus_cycles));
+    $display("[%0d] perf_pcie: M2H beats in %0.1f%% of cycles, M2H valid and not ready %0.1f%%",
+             cycle, modes_pct(modes_m2h_beats, modes_bus_cycles), modes_pct(modes_m2h_stall, modes_bus_cycles));
+    check(done == ncmd, $sformatf("%0d of %0d Reads completed", done, ncmd));
+    check(per_cmd <= 200.0, $sformatf("throughput %0.1f cycles per completion over the target of 200", per_cmd));
+  endtask
+
   task automatic run_modes_test(string name, output bit found);
     /*verilator no_inline_task*/
     found = 1'b1;
@@ -1145,6 +1298,7 @@
       "fatal_errors":            test_fatal_errors();
       "fetch_latency_idle":      test_latency_idle(1);
       "completion_latency_idle": test_latency_idle(0);
+      "perf_pcie":               test_perf_pcie();
       default: found = 1'b0;
     endcase
   endtask

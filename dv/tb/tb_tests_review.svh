@@ -514,6 +514,7 @@
   task automatic test_review_bme_then_reset();
     /*verilator no_inline_task*/
     bit ok;
+    u_h2m_mon.require_filler = 1;
     start_models(8, 8, ok);
     if (!ok) return;
     create_pair(1, 16, 16, 1);

@@ -312,6 +312,80 @@ module tb_top;
       .fw_irq (fw_irq)
   );
 
+  tb_fw_irq_mon u_irq_mon (
+      .clk         (clk),
+      .rst         (rst),
+      .fw_irq      (fw_irq),
+      .fw_awaddr   (s_fw_awaddr),
+      .fw_awvalid  (s_fw_awvalid),
+      .fw_awready  (s_fw_awready),
+      .fw_wdata    (s_fw_wdata),
+      .fw_wstrb    (s_fw_wstrb),
+      .fw_wvalid   (s_fw_wvalid),
+      .fw_wready   (s_fw_wready),
+      .fw_bvalid   (s_fw_bvalid),
+      .fw_bready   (s_fw_bready),
+      .fw_araddr   (s_fw_araddr),
+      .fw_arvalid  (s_fw_arvalid),
+      .fw_arready  (s_fw_arready),
+      .fw_rdata    (s_fw_rdata),
+      .fw_rvalid   (s_fw_rvalid),
+      .fw_rready   (s_fw_rready),
+      .bar0_awaddr (s_bar0_awaddr),
+      .bar0_awvalid(s_bar0_awvalid),
+      .bar0_awready(s_bar0_awready),
+      .bar0_wdata  (s_bar0_wdata),
+      .bar0_wstrb  (s_bar0_wstrb),
+      .bar0_wvalid (s_bar0_wvalid),
+      .bar0_wready (s_bar0_wready),
+      .bar0_bvalid (s_bar0_bvalid),
+      .bar0_bready (s_bar0_bready),
+      .axi_arid    (m_axi_arid),
+      .axi_araddr  (m_axi_araddr),
+      .axi_arlen   (m_axi_arlen),
+      .axi_arvalid (m_axi_arvalid),
+      .axi_arready (m_axi_arready),
+      .axi_rid     (m_axi_rid),
+      .axi_rdata   (m_axi_rdata),
+      .axi_rresp   (m_axi_rresp),
+      .axi_rlast   (m_axi_rlast),
+      .axi_rvalid  (m_axi_rvalid),
+      .axi_rready  (m_axi_rready)
+  );
+
+  tb_h2m_mon u_h2m_mon (
+      .clk         (clk),
+      .rst         (rst),
+      .cmd_valid   (m_media_cmd_valid),
+      .cmd_ready   (m_media_cmd_ready),
+      .cmd_tag     (m_media_cmd_tag),
+      .cmd_opcode  (m_media_cmd_opcode),
+      .cmd_cdw14   (m_media_cmd_cdw14),
+      .axi_arid    (m_axi_arid),
+      .axi_araddr  (m_axi_araddr),
+      .axi_arlen   (m_axi_arlen),
+      .axi_arvalid (m_axi_arvalid),
+      .axi_arready (m_axi_arready),
+      .axi_rid     (m_axi_rid),
+      .axi_rresp   (m_axi_rresp),
+      .axi_rlast   (m_axi_rlast),
+      .axi_rvalid  (m_axi_rvalid),
+      .axi_rready  (m_axi_rready),
+      .h2m_tvalid  (m_axis_h2m_tvalid),
+      .h2m_tready  (m_axis_h2m_tready),
+      .h2m_tdata   (m_axis_h2m_tdata),
+      .h2m_tid     (m_axis_h2m_tid),
+      .h2m_tuser   (m_axis_h2m_tuser),
+      .h2m_tlast   (m_axis_h2m_tlast),
+      .bar0_awaddr (s_bar0_awaddr),
+      .bar0_awvalid(s_bar0_awvalid),
+      .bar0_awready(s_bar0_awready),
+      .bar0_wdata  (s_bar0_wdata),
+      .bar0_wstrb  (s_bar0_wstrb),
+      .bar0_wvalid (s_bar0_wvalid),
+      .bar0_wready (s_bar0_wready)
+  );
+
 `include "tb_host.svh"
 `include "tb_tests.svh"
 `include "tb_tests_review.svh"
@@ -319,6 +393,8 @@ module tb_top;
 
   // Final report, exactly one result line
   task automatic report();
+    u_irq_mon.final_report();
+    u_h2m_mon.final_report();
     $display("[%0d] reads %0d writes %0d media commands %0d mailbox %0d posts %0d completed %0d dropped %0d",
              cycle, u_mem.stat_ar, u_mem.stat_aw, u_ftl.stat_cmds, u_fw.stat_mbx, u_fw.stat_posts, n_completed, n_dropped);
     foreach (cover_count[name]) $display("  cover %-28s %0d", name, cover_count[name]);
