@@ -42,7 +42,8 @@ write monitor      Sees every host write in arrival order. A CQ write must go to
                    match a vector's address and data, must follow at least one entry of
                    that vector since its last message or the one before, and must not
                    come while the vector or the function is masked. No write may come
-                   once the host has read CSTS.RDY as 0.
+                   once the host has read CSTS.RDY as 0. The dispatch tests also compare
+                   every Read data byte written with the media byte at its offset.
 FTL model          Accepts media commands with random backpressure and checks each
                    against the reference model (opcode, NSID, SLBA, CDW12 to CDW15,
                    length, tag not busy). It streams Read chunks in random order,
@@ -50,7 +51,15 @@ FTL model          Accepts media commands with random backpressure and checks ea
                    every Write chunk byte against the host buffer, the chunk order, the
                    beat count and ``tuser[5]``. It gives dones out of order, can fail
                    commands, give an early Write done, or end a Read packet one beat
-                   early or late, and runs the abort handshake.
+                   early or late, and runs the abort handshake. A test can hold
+                   ``m_media_cmd_ready``, ``m_axis_h2m_tready`` or the dones low, start
+                   random holds of up to thousands of cycles on each, release held dones
+                   back to back, or freeze every accepted command (no data, no done). It
+                   counts the commands at the FTL and keeps the largest count. It can
+                   inject a packet or a done naming a chosen tag, or the tag of the done
+                   it has just had taken, and predicts one FTL_PROTOCOL event for each.
+                   While a fault names a tag, the model takes no media command of that
+                   tag, so the tag stays away from the FTL.
 firmware model     Serves the event log and the mailbox through the firmware slave:
                    ENABLE, SHUTDOWN and CTRL_RESET, queue create and delete by queue
                    operations, Identify (a 4 KiB pattern written into host memory),
@@ -141,10 +150,18 @@ Decisions where the specification leaves room
   the message engine.
 - I/O fetch is stopped by CC.SHN if no ID 0 read of an I/O SQ starts later than 8
   cycles after the CC write response.
-- After the reset input, an M2H beat of a tag with no command must be taken within
-  300 cycles, and an FTL_PROTOCOL event naming that tag may be logged. The outcome
-  of a done for a tag with no command is not specified, so ``rst_mid_traffic`` only
-  reports it and resets the block again before it goes on.
+- After the reset input, an M2H beat of a tag with no command and a done of another
+  such tag must each be taken within 300 cycles. Each must log FTL_PROTOCOL with its
+  tag, unless the event log reports a lost event, because the two arrive from one
+  source within a few cycles.
+- A packet naming a live Write's tag, or a chunk outside a live Read, may or may not
+  turn that command's status into Data Transfer Error, so both that status and the
+  FTL's are accepted for it.
+- The FTL model holds ``m_axis_h2m_tready`` low only while no early Write done is
+  offered, because the FTL must go on taking H2M data while such a done is held.
+- No list slot count is specified, so only 4 KiB and 16 KiB Reads (no list, or a
+  list of three entries) must reach 128 at the FTL at once. For 64 KiB and 128 KiB
+  Reads ``dispatch_tags`` prints the count and checks completion only.
 - A media command offered no later than the cycle in which ``media_abort_req``
   rises may still be taken during the abort, because its valid cannot be
   withdrawn. The FTL model drops it with every tag. One offered later is an error.
@@ -283,6 +300,54 @@ corner_arb_burst          For AB = 0 to 7, four SQs of 40 Flushes each, doorbell
                           before every doorbell had landed.
 ========================  ================================================================
 
+Dispatch and FTL tag tests
+--------------------------
+
+These tests check that media commands, mailbox commands and Write data do not wait
+for resources that only other commands need, and that packets and dones naming a
+tag not at the FTL are dropped and logged. Each one holds part of the FTL model on
+purpose.
+
+========================  ================================================================
+test                      stimulus and checks
+========================  ================================================================
+dispatch_admin_blocked    The FTL holds ``m_media_cmd_ready`` low while 24 media commands
+                          of every kind (with and without lists, PRP1 offsets in one
+                          round) are fetched. With more than 16 of them fetched and
+                          waiting, an Identify, an Abort, a Get Features and two Dataset
+                          Management commands on I/O SQs must complete within 20,000
+                          cycles, and no media command may be taken. Three rounds.
+dispatch_list_slots       The FTL freezes. Eight 64 KiB Reads reach it and keep their list
+                          slots, a 32 KiB Read follows, and then 16 Reads of 4 KiB and 16
+                          KiB (aligned, lists of three entries) on the same SQ, and in a
+                          second round 4 KiB with an offset, 8 KiB and 12 KiB on two SQs.
+                          Every short Read must reach the FTL within 20,000 cycles.
+dispatch_h2m_blocked      The FTL holds ``m_axis_h2m_tready`` low. Ten Writes of 4 to 64
+                          KiB are queued, then 18 Reads behind them on the same SQ and on
+                          another. Every Read must complete within 60,000 cycles while no
+                          H2M packet moves. Two rounds.
+dispatch_tags             128 Reads of ``+READ_KIB`` (4, 16, 64 or 128) on four SQs against
+                          a frozen FTL. The test prints the largest number of commands at
+                          the FTL, which must be 128 for 4 and 16 KiB, and then checks every
+                          completion and the data of every Read (of every fourth Read for
+                          64 and 128 KiB).
+dispatch_ftl_faults       A done and a packet naming a free tag, the tag of an AER held by
+                          firmware, a tag whose done was taken in the cycle before, and a
+                          tag done long ago; a packet naming a live Write; chunk 5 of a
+                          live 4 KiB Read. Each must be taken and log exactly one
+                          FTL_PROTOCOL event naming its tag, with no overflow. Host memory
+                          is compared with a snapshot, and every byte outside CQ rings,
+                          MSI-X messages and the PRP ranges of live Reads must be
+                          unchanged. The AER stays outstanding, and every real command
+                          completes once. ``+FAULT_MASK`` (hexadecimal, one bit per
+                          fault in the order the test sends them) runs some faults alone.
+dispatch_random           150 media commands of 4 to 128 KiB, aligned and with PRP1
+                          offsets, on six SQs and three CQs, with Identify, Abort, Get
+                          Features and I/O Dataset Management mixed in. The FTL holds the
+                          command channel, H2M and dones for up to 2,500 cycles at random,
+                          releases dones back to back, and fails a few commands.
+========================  ================================================================
+
 Interrupt, reset and mode tests
 -------------------------------
 
@@ -329,8 +394,8 @@ ctrl_reset_full           128 busy tags (BUSY_TAGS) and packets open on both str
 rst_mid_traffic           The reset input with packets open and every model reset with it.
                           No valid or ready output is high from the second reset cycle on.
                           In the first cycle after reset a BAR0 read, a firmware read, an
-                          M2H beat of tag 5 and a done of tag 9 are offered (see the
-                          decisions above). BAR0 and firmware registers read their reset
+                          M2H beat of tag 5 and a done of tag 9 are offered, and each must
+                          be taken and logged (see the decisions above). BAR0 and firmware registers read their reset
                           values and all 33 vectors read masked; a second reset from idle,
                           then traffic.
 fatal_errors              An SQ fetch read error, a CQ entry write error and an MSI-X write

@@ -38,6 +38,7 @@ module tb_ftl (
     int tag;
     bit [14:0] status;
     longint unsigned due;
+    bit fault;
   } done_t;
 
   int rd_chunks[128][$];
@@ -71,6 +72,41 @@ module tb_ftl (
   int stat_h2m_pkts;
   int stat_dones;
   int stat_flagged;
+
+  // Tags at the FTL, as the FTL sees them
+  bit live[128];
+  int at_ftl;
+  int at_ftl_max;
+
+  // Holds in progress and their counts: command, H2M, done
+  int hold_left[3];
+  int stat_holds[3];
+
+  // A fenced tag's media command is not taken, so an injected fault keeps its tag away from the FTL
+  logic cmd_ready_q;
+  logic [127:0] fence_q;
+
+  // Fault injection: a packet or a done on a chosen tag, or on the tag of the next done taken
+  bit fault_pkt_req;
+  int fault_pkt_tag;
+  int fault_pkt_chunk;
+  int fault_pkt_beats;
+  bit fault_pkt_live;
+  bit fault_pkt_active;
+  bit m2h_fault;
+  longint unsigned fault_pkt_first;
+  longint unsigned fault_pkt_end;
+  bit fault_done_req;
+  int fault_done_tag;
+  bit [14:0] fault_done_status;
+  longint unsigned fault_done_taken;
+  int fault_after_done;
+  int fault_after_tag;
+  // offer the tag's own done once the fault packet's first beat is taken
+  bit fault_pkt_with_done;
+  longint unsigned fault_with_done_offered;
+  int stat_fault_pkts;
+  int stat_fault_dones;
 
   // Transfers offered from reset on, off by default
   bit inject_m2h;
@@ -111,6 +147,7 @@ module tb_ftl (
     d.tag = tag;
     d.status = status;
     d.due = cycle + $urandom_range(ftl_done_lat_max, 0);
+    d.fault = 0;
     done_q.push_back(d);
     tag_cmd[tag].ftl_status = status;
   endfunction
@@ -121,9 +158,38 @@ module tb_ftl (
       failed_wr[t] = 0;
       tag_busy[t] = 0;
       tag_cmd[t] = null;
+      live[t] = 0;
     end
+    at_ftl = 0;
+    fault_pkt_req = 0;
+    fault_done_req = 0;
+    fault_after_done = 0;
     rd_tags.delete();
     done_q.delete();
+  endfunction
+
+  // A fault packet waits for its tag to be away from the FTL, or at it when it must name a live command
+  function automatic bit fault_pkt_ready();
+    return fault_pkt_live ? live[fault_pkt_tag] : !live[fault_pkt_tag];
+  endfunction
+
+  // No done is offered for a tag whose fault packet is pending
+  function automatic bit done_blocked(int tag);
+    return (fault_pkt_req || fault_pkt_active) && fault_pkt_tag == tag;
+  endfunction
+
+  // The queued done of the tag that the fault packet in progress names
+  function automatic int own_done_index();
+    foreach (done_q[i]) if (done_q[i].tag == m2h_tag) return i;
+    return -1;
+  endfunction
+
+  // A Write done offered early obliges the FTL to keep taking H2M
+  function automatic bit write_done_offered();
+    tb_cmd c;
+    if (!done_valid || cur_done.fault) return 0;
+    c = tag_cmd[cur_done.tag];
+    return c != null && c.opcode == 1 && c.next_chunk < nchunks(c);
   endfunction
 
   function automatic bit [255:0] media_beat(tb_cmd c, int chunk, int beat);
@@ -134,14 +200,20 @@ module tb_ftl (
     return v;
   endfunction
 
+  assign cmd_ready = cmd_ready_q && !(cmd_valid && fence_q[cmd_tag]);
+
   always @(posedge clk) begin
     if (rst) begin
       drop_all();
       m2h_active = 0;
+      m2h_fault = 0;
+      fault_pkt_active = 0;
       h2m_active = 0;
       aborting = 0;
       cmd_waiting = 0;
-      cmd_ready <= 1'b0;
+      for (int k = 0; k < 3; k++) hold_left[k] = 0;
+      cmd_ready_q <= 1'b0;
+      fence_q <= '0;
       h2m_tready <= 1'b0;
       m2h_tvalid <= 1'b0;
       m2h_tlast <= 1'b0;
@@ -164,6 +236,7 @@ module tb_ftl (
       if (inject_done) begin
         cur_done.tag = inject_done_tag;
         cur_done.status = ST_OK;
+        cur_done.fault = 0;
         done_valid <= 1'b1;
         done_tag <= inject_done_tag[6:0];
         done_status <= ST_OK;
@@ -179,12 +252,27 @@ module tb_ftl (
         inject_done_taken = cycle;
       end
 
+      // start and count down random holds
+      for (int k = 0; k < 3; k++) begin
+        if (hold_left[k] > 0) begin
+          hold_left[k]--;
+        end else if (ftl_hold_rate[k] > 0 && $urandom_range(999) < ftl_hold_rate[k]) begin
+          hold_left[k] = $urandom_range(ftl_hold_len[k], 1);
+          stat_holds[k]++;
+        end
+      end
+
       // take media commands; one offered no later than the abort request must still be taken
       if (cmd_valid && !cmd_waiting) cmd_first = cycle;
       cmd_waiting = cmd_valid && !cmd_ready;
       if (cmd_valid && cmd_ready) begin
         tb_cmd c;
         stat_cmds++;
+        if (!live[cmd_tag]) begin
+          live[cmd_tag] = 1;
+          at_ftl++;
+          if (at_ftl > at_ftl_max) at_ftl_max = at_ftl;
+        end
         check(!(aborting && cmd_first > abort_seen), "media command offered after the abort request");
         c = ref_media_cmd(cmd_tag, cmd_opcode, cmd_nsid, cmd_slba, cmd_cdw12, cmd_cdw13, cmd_cdw14, cmd_cdw15, cmd_len);
         if (c != null) begin
@@ -204,23 +292,43 @@ module tb_ftl (
           end
         end
       end
-      cmd_ready <= ($urandom_range(99) < bp_media_cmd);
+      cmd_ready_q <= ($urandom_range(99) < bp_media_cmd) && (aborting || !(ftl_cmd_hold || hold_left[0] > 0));
 
       // stream read chunks
       if (m2h_tvalid && m2h_tready) begin
         m2h_beat++;
+        if (m2h_beat == 1 && m2h_fault) fault_pkt_first = cycle;
         if (m2h_tlast) begin
           tb_cmd c;
           m2h_active = 0;
           stat_m2h_pkts++;
           c = tag_cmd[m2h_tag];
-          if (c != null && rd_chunks[m2h_tag].size() == 0 && !aborting) begin
+          if (m2h_fault) begin
+            m2h_fault = 0;
+            fault_pkt_active = 0;
+            fault_pkt_end = cycle;
+            if (!(fault_done_req && fault_done_tag == m2h_tag)) fence_q[m2h_tag] <= 1'b0;
+          end else if (c != null && rd_chunks[m2h_tag].size() == 0 && !aborting) begin
             push_done(m2h_tag, ($urandom_range(99) < ftl_err_pct) ? ST_READ_FAULT : ST_OK);
           end
         end
       end
       if (!m2h_tvalid || m2h_tready) begin
-        if (!m2h_active && !aborting && rd_tags.size() > 0 && $urandom_range(99) < bp_m2h) begin
+        if (!m2h_active && !aborting && fault_pkt_req && fault_pkt_ready()) begin
+          // start an injected packet and predict its FTL_PROTOCOL event
+          m2h_tag = fault_pkt_tag;
+          m2h_chunk = fault_pkt_chunk;
+          m2h_beats = fault_pkt_beats;
+          m2h_send_beats = fault_pkt_beats;
+          m2h_beat = 0;
+          m2h_active = 1;
+          m2h_fault = 1;
+          fault_pkt_req = 0;
+          fault_pkt_active = 1;
+          fence_q[fault_pkt_tag] <= 1'b1;
+          exp_proto_q.push_back(fault_pkt_tag);
+          stat_fault_pkts++;
+        end else if (!m2h_active && !aborting && !ftl_freeze && rd_tags.size() > 0 && $urandom_range(99) < bp_m2h) begin
           int i;
           tb_cmd c;
           i = $urandom_range(rd_tags.size() - 1);
@@ -245,7 +353,8 @@ module tb_ftl (
           m2h_tid <= m2h_tag[6:0];
           m2h_tuser <= m2h_chunk[4:0];
           m2h_tlast <= (m2h_beat == m2h_send_beats - 1);
-          m2h_tdata <= media_beat(tag_cmd[m2h_tag], m2h_chunk, m2h_beat);
+          if (m2h_fault) m2h_tdata <= {8{32'hDEAD_0000 | (m2h_tag << 8) | m2h_beat[7:0]}};
+          else m2h_tdata <= media_beat(tag_cmd[m2h_tag], m2h_chunk, m2h_beat);
         end else begin
           m2h_tvalid <= 1'b0;
         end
@@ -314,29 +423,88 @@ module tb_ftl (
           end
         end
       end
-      h2m_tready <= ($urandom_range(99) < bp_h2m);
+      h2m_tready <= ($urandom_range(99) < bp_h2m) &&
+                    (aborting || write_done_offered() || !(ftl_h2m_hold || hold_left[1] > 0 || (ftl_freeze && !h2m_active)));
 
       // give dones in random order
-      if (done_valid && done_ready) begin
-        stat_dones++;
-        if (!aborting && tag_cmd[cur_done.tag] != null) begin
-          tag_cmd[cur_done.tag].ftl_done = 1;
-          tag_cmd[cur_done.tag].done_cycle = cycle;
-          tag_busy[cur_done.tag] = 0;
+      begin
+        bit done_free;
+        done_free = !done_valid;
+        if (done_valid && done_ready) begin
+          if (cur_done.fault) begin
+            stat_fault_dones++;
+            fault_done_taken = cycle;
+            if (!((fault_pkt_req || fault_pkt_active) && fault_pkt_tag == cur_done.tag)) fence_q[cur_done.tag] <= 1'b0;
+          end else begin
+            stat_dones++;
+            if (!aborting && tag_cmd[cur_done.tag] != null) begin
+              tag_cmd[cur_done.tag].ftl_done = 1;
+              tag_cmd[cur_done.tag].done_cycle = cycle;
+              tag_busy[cur_done.tag] = 0;
+            end
+            if (live[cur_done.tag]) begin
+              live[cur_done.tag] = 0;
+              at_ftl--;
+            end
+            // name the tag just done once more, before the block can hand it out again
+            if (fault_after_done != 0 && !aborting) begin
+              fence_q[cur_done.tag] <= 1'b1;
+              fault_after_tag = cur_done.tag;
+              if (fault_after_done == 1) begin
+                fault_done_req = 1;
+                fault_done_tag = cur_done.tag;
+                fault_done_status = ST_WRITE_FAULT;
+              end else begin
+                fault_pkt_req = 1;
+                fault_pkt_tag = cur_done.tag;
+                fault_pkt_chunk = 0;
+                fault_pkt_beats = (tag_cmd[cur_done.tag] != null && tag_cmd[cur_done.tag].len > 0) ?
+                                  chunk_bytes(tag_cmd[cur_done.tag], 0) / 32 : 8;
+                fault_pkt_live = 0;
+              end
+              fault_after_done = 0;
+            end
+          end
+          done_valid <= 1'b0;
+          done_free = ftl_done_burst;
         end
-        done_valid <= 1'b0;
-      end else if (!done_valid && !aborting && done_q.size() > 0) begin
-        int cand[$];
-        cand.delete();
-        foreach (done_q[i]) if (done_q[i].due <= cycle) cand.push_back(i);
-        if (cand.size() > 0) begin
-          int i;
-          i = cand[$urandom_range(cand.size() - 1)];
-          cur_done = done_q[i];
-          done_q.delete(i);
-          done_valid <= 1'b1;
-          done_tag <= cur_done.tag[6:0];
-          done_status <= cur_done.status;
+        if (done_free && !aborting) begin
+          if (fault_done_req && !live[fault_done_tag]) begin
+            // offer an injected done and predict its FTL_PROTOCOL event
+            cur_done.tag = fault_done_tag;
+            cur_done.status = fault_done_status;
+            cur_done.fault = 1;
+            fault_done_req = 0;
+            fence_q[fault_done_tag] <= 1'b1;
+            exp_proto_q.push_back(fault_done_tag);
+            done_valid <= 1'b1;
+            done_tag <= fault_done_tag[6:0];
+            done_status <= fault_done_status;
+          end else if (fault_pkt_with_done && m2h_fault && m2h_beat > 0 && own_done_index() >= 0) begin
+            // the block must hold this done until the packet's last beat
+            int i;
+            i = own_done_index();
+            cur_done = done_q[i];
+            done_q.delete(i);
+            fault_pkt_with_done = 0;
+            fault_with_done_offered = cycle;
+            done_valid <= 1'b1;
+            done_tag <= cur_done.tag[6:0];
+            done_status <= cur_done.status;
+          end else if (!(ftl_done_hold || ftl_freeze || hold_left[2] > 0) && done_q.size() > 0) begin
+            int cand[$];
+            cand.delete();
+            foreach (done_q[i]) if (done_q[i].due <= cycle && !done_blocked(done_q[i].tag)) cand.push_back(i);
+            if (cand.size() > 0) begin
+              int i;
+              i = cand[$urandom_range(cand.size() - 1)];
+              cur_done = done_q[i];
+              done_q.delete(i);
+              done_valid <= 1'b1;
+              done_tag <= cur_done.tag[6:0];
+              done_status <= cur_done.status;
+            end
+          end
         end
       end
 

@@ -318,6 +318,7 @@ module tb_fw (
     typ = e[27:24];
     qid = e[21:16];
     stat_events++;
+    if (e[30]) evt_overflow_count++;
     if (verbose) $display("[%0d] firmware event type %0d qid %0d value 0x%0h", cycle, typ, qid, e[15:0]);
     case (typ)
       1: begin

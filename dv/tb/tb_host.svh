@@ -255,7 +255,8 @@
                                $sformatf("Write SQ%0d CID %0d completed after %0d chunks", c.sqid, c.cid, c.next_chunk));
     end
     if (!c.status_any)
-      check(st == exp, $sformatf("SQ%0d CID %0d opcode 0x%0h status 0x%0h, expected 0x%0h", c.sqid, c.cid, c.opcode, st, exp));
+      check(st == exp || (c.alt_ok && st == c.alt_status),
+            $sformatf("SQ%0d CID %0d opcode 0x%0h status 0x%0h, expected 0x%0h", c.sqid, c.cid, c.opcode, st, exp));
     if (c.check_dw0) check(dw0 == c.exp_dw0, $sformatf("SQ%0d CID %0d DW0 0x%0h, expected 0x%0h", c.sqid, c.cid, dw0, c.exp_dw0));
     // SQHD has to lie between the host's last known head and its doorbell, and cover the command
     n = sq_size[c.sqid];

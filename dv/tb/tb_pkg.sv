@@ -234,6 +234,18 @@ package tb_pkg;
   int fw_delay_max = 40;
   // host memory holds every AR while set
   bit mem_ar_hold = 0;
+  // FTL holds: the command channel, H2M, dones, or every accepted command
+  bit ftl_cmd_hold = 0;
+  bit ftl_h2m_hold = 0;
+  bit ftl_done_hold = 0;
+  bit ftl_freeze = 0;
+  // offer the next done in the cycle after a done is taken
+  bit ftl_done_burst = 0;
+  // random holds per 1,000 cycles and their longest length: command, H2M, done
+  int ftl_hold_rate[3] = '{0, 0, 0};
+  int ftl_hold_len[3] = '{0, 0, 0};
+  // compare every Read data byte written to the host with the media
+  bit mon_read_content = 0;
   // firmware answers CTRL_RESET this many cycles late, probing its registers meanwhile
   int fw_reset_ack_delay = 0;
   longint unsigned fw_reset_ack_start;
@@ -327,6 +339,9 @@ package tb_pkg;
     bit ftl_fail_early;
     longint unsigned h2m_last_cycle;
     int h2m_beats;
+    // a second status the specification leaves open
+    bit alt_ok;
+    bit [14:0] alt_status;
   endclass
 
   tb_cmd cmds[int];
@@ -355,6 +370,9 @@ package tb_pkg;
   int  evt_fatal_q[$];
   int  evt_ftl_proto_q[$];
   int  evt_sq_deleted_q[$];
+  int  evt_overflow_count;
+  // FTL_PROTOCOL tags predicted for injected FTL faults
+  int  exp_proto_q[$];
   int  fw_aer_pending;
   int  aer_serials[$];
 
@@ -665,6 +683,28 @@ package tb_pkg;
     check(in_range, $sformatf("data write 0x%0h+%0d outside the PRP range of SQ%0d CID %0d", addr, nbytes, c.sqid, c.cid));
   endfunction
 
+  // Every Read byte written must be the media byte at its offset in the command
+  function automatic void mon_data_content(longint unsigned addr, int nbytes, bit [255:0] data);
+    longint unsigned pg;
+    tb_cmd c;
+    int bad;
+    pg = addr >> 12;
+    if (!page_owner.exists(pg)) return;
+    c = cmds[page_owner[pg]];
+    bad = 0;
+    for (int i = 0; i < c.pages.size(); i++) begin
+      if ((c.pages[i] >> 12) == pg) begin
+        for (int k = 0; k < nbytes; k++) begin
+          int o;
+          o = (i << 12) + int'((addr + k) & 4095) - c.off;
+          if (o >= 0 && o < c.len && data[8 * ((addr + k) & 31) +: 8] != media_rd8(c.nsid, c.slba * blk_bytes() + o)) bad++;
+        end
+      end
+    end
+    check(bad == 0, $sformatf("data write 0x%0h+%0d for SQ%0d CID %0d: %0d bytes differ from the media", addr, nbytes,
+                              c.sqid, c.cid, bad));
+  endfunction
+
   function automatic void mon_write_beat(longint unsigned addr, int len, bit [255:0] data, bit [31:0] strb,
                                          longint unsigned first_cycle);
     longint unsigned pg;
@@ -692,6 +732,7 @@ package tb_pkg;
           j = i;
           while (j < 32 && strb[j]) j++;
           mon_data({addr[63:5], 5'd0} + i, j - i);
+          if (mon_read_content) mon_data_content({addr[63:5], 5'd0} + i, j - i, data);
           i = j;
         end else begin
           i++;

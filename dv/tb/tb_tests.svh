@@ -1436,6 +1436,7 @@
         found = 1'b0;
         run_review_test(name, found);
         if (!found) run_modes_test(name, found);
+        if (!found) run_dispatch_test(name, found);
         if (!found) fail($sformatf("unknown test %s", name));
       end
     endcase

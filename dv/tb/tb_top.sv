@@ -390,6 +390,7 @@ module tb_top;
 `include "tb_tests.svh"
 `include "tb_tests_review.svh"
 `include "tb_tests_modes.svh"
+`include "tb_tests_dispatch.svh"
 
   // Final report, exactly one result line
   task automatic report();
