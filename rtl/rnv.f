@@ -16,6 +16,7 @@ rtl/rnv_qctx.v
 rtl/rnv_sq_fetch.v
 rtl/rnv_tracker_tags.v
 rtl/rnv_tracker_disp.v
+rtl/rnv_tracker_pick.v
 rtl/rnv_tracker_creq.v
 rtl/rnv_tracker.v
 rtl/rnv_prp_check.v

@@ -10,6 +10,7 @@ module rnv_sq_fetch (
     input  wire [               2:0] cfg_arb_burst,
     input  wire [    `RNV_NUM_Q-1:0] sq_ready,
     input  wire [               2:0] rsv_avail,
+    input  wire [               2:0] rsv_avail_io,
     output wire                      rsv_valid,
     output wire [               2:0] rsv_count,
     output wire                      unrsv_valid,
@@ -96,7 +97,8 @@ module rnv_sq_fetch (
 
     wire clear = rst || ctl_clear;
 
-    // Status nets for the bound checker, which lint cannot see
+    // Status nets for the bound checker, which lint cannot see (of the grant, the
+    // logic reads only the admin bit)
     /* verilator lint_off UNUSEDSIGNAL */
     wire [`RNV_NUM_Q-1:0] arb_grant;
     wire read_fifo_in_ready;
@@ -107,8 +109,11 @@ module rnv_sq_fetch (
     wire [COUNT_W-1:0] head_count;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Eligible queues
-    wire [`RNV_NUM_Q-1:0] enable_mask = {{(`RNV_NUM_Q - 1) {fetch_en_io}}, fetch_en_admin};
+    // Eligible queues, I/O SQs only while tags are left for them
+    wire io_tags = (rsv_avail_io != 3'd0);
+    wire [`RNV_NUM_Q-1:0] enable_mask = {
+        {(`RNV_NUM_Q - 1) {fetch_en_io && io_tags}}, fetch_en_admin
+    };
     wire [`RNV_NUM_Q-1:0] eligible = sq_ready & enable_mask;
     wire [(1 << `RNV_QID_W)-1:0] eligible_padded = {
         {((1 << `RNV_QID_W) - `RNV_NUM_Q) {1'b0}}, eligible
@@ -154,14 +159,16 @@ module rnv_sq_fetch (
         end
     end
 
-    // Limit the claim by free reservations
-    wire [COUNT_W-1:0] rsv_room = (rsv_avail > ENTRIES_PER_READ) ? ENTRIES_PER_READ : rsv_avail;
+    // Limit the claim by free reservations of the picked queue's kind
+    wire pick_admin = hold_burst ? (current_sq_reg == {`RNV_QID_W{1'b0}}) : arb_grant[0];
+    wire [COUNT_W-1:0] pick_avail = pick_admin ? rsv_avail : rsv_avail_io;
+    wire [COUNT_W-1:0] rsv_room = (pick_avail > ENTRIES_PER_READ) ? ENTRIES_PER_READ : pick_avail;
     wire [COUNT_W-1:0] claim_amount = (rsv_room < burst_room) ? rsv_room : burst_room;
 
     // Decide the next claim
     wire claim_busy = claim_valid_reg || claim_wait_reg || settle_reg;
     wire claim_start = live_reg && !claim_busy && !fatal_seen_reg && !ar_valid_reg &&
-                       (reads_open_reg < READS_MAX) && (rsv_avail != 3'd0) &&
+                       (reads_open_reg < READS_MAX) && (pick_avail != 3'd0) &&
                        (hold_burst || arb_grant_valid);
     wire [`RNV_QID_W-1:0] pick_sq = hold_burst ? current_sq_reg : arb_grant_idx;
 

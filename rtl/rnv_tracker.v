@@ -6,7 +6,9 @@ module rnv_tracker (
     input  wire                       rst,
     input  wire                       ctl_clear,
     input  wire                       ctl_stop,
+    input  wire [                3:0] cfg_lbads,
     output wire [                2:0] rsv_avail,
+    output wire [                2:0] rsv_avail_io,
     input  wire                       rsv_valid,
     input  wire [                2:0] rsv_count,
     input  wire                       unrsv_valid,
@@ -21,9 +23,15 @@ module rnv_tracker (
     output wire                       disp_valid,
     input  wire                       disp_ready,
     output wire [     `RNV_TAG_W-1:0] disp_tag,
+    output wire [   `RNV_CLASS_W-1:0] disp_class,
+    input  wire                       prp_slot_free,
+    input  wire                       prp_list_done,
     input  wire                       prp_cmd_req_valid,
     output wire                       prp_cmd_req_ready,
     input  wire [       `RNV_TAG_W:0] prp_cmd_req_addr,
+    input  wire                       prp_cmd_req_write,
+    input  wire [                1:0] prp_cmd_req_lane,
+    input  wire [               63:0] prp_cmd_req_wdata,
     output wire                       prp_cmd_rsp_valid,
     output wire [    `RNV_DATA_W-1:0] prp_cmd_rsp_data,
     input  wire                       ttw_valid,
@@ -32,6 +40,7 @@ module rnv_tracker (
     input  wire [     `RNV_LEN_W-1:0] ttw_len,
     input  wire [    `RNV_SLOT_W-1:0] ttw_slot,
     input  wire                       ttw_slot_valid,
+    input  wire                       ttw_write,
     input  wire                       ttr_req_valid,
     output wire                       ttr_req_ready,
     input  wire [     `RNV_TAG_W-1:0] ttr_req_tag,
@@ -39,6 +48,7 @@ module rnv_tracker (
     output wire [     `RNV_LEN_W-1:0] ttr_rsp_len,
     output wire [    `RNV_SLOT_W-1:0] ttr_rsp_slot,
     output wire                       ttr_rsp_slot_valid,
+    output wire                       ttr_rsp_write,
     input  wire                       rej_valid,
     output wire                       rej_ready,
     input  wire [     `RNV_TAG_W-1:0] rej_tag,
@@ -92,12 +102,26 @@ module rnv_tracker (
     localparam LEN_W = `RNV_LEN_W;
     localparam SLOT_W = `RNV_SLOT_W;
     localparam DATA_W = `RNV_DATA_W;
+    localparam CMD_W = `RNV_CMD_W;
+    localparam CLASS_W = `RNV_CLASS_W;
     localparam STORE_ADDR_W = TAG_W + 1;
     localparam STORE_DEPTH = 2 * NUM_TAGS;
+
+    // Store lanes written by the PRP walker
+    localparam LANE_W = 64;
+    localparam LANES = DATA_W / LANE_W;
 
     // Dispatch queue, sized to the reservation limit
     localparam DQ_DEPTH_LOG = 4;
     localparam DQ_PLACES = 1 << DQ_DEPTH_LOG;
+
+    // Class capture: the block count, the byte size exact for any LBADS, the page span
+    localparam COUNT_W = 17;
+    localparam SIZE_W = COUNT_W + 15;
+    localparam OFFSET_W = 12;
+    localparam [SIZE_W-1:0] SIZE_MAX = `RNV_MDTS_BYTES;
+    localparam [LEN_W-1:0] SPAN_TWO_PAGES = 18'd8192;
+    localparam [LEN_W-1:0] SPAN_FOUR_PAGES = 18'd16384;
 
     // Tag table word
     localparam TT_W = 64;
@@ -107,6 +131,7 @@ module rnv_tracker (
     localparam TT_LEN_LSB = TT_MEDIA_BIT + 1;
     localparam TT_SLOT_LSB = TT_LEN_LSB + LEN_W;
     localparam TT_SLOT_VALID_BIT = TT_SLOT_LSB + SLOT_W;
+    localparam TT_WRITE_BIT = TT_SLOT_VALID_BIT + 1;
 
     // Tag table read clients
     localparam RD_CPL = 0;
@@ -118,13 +143,20 @@ module rnv_tracker (
     reg [QID_W-1:0] entry_sqid_reg;
     reg [CID_W-1:0] entry_cid_reg;
     reg entry_media_reg;
+    reg entry_rw_reg;
+    reg [OFFSET_W-1:0] entry_offset_reg;
+    reg [COUNT_W-1:0] entry_count_reg;
     reg tt_fill_reg;
     reg prp_hold_valid_reg;
     reg [STORE_ADDR_W-1:0] prp_hold_addr_reg;
+    reg prp_hold_write_reg;
+    reg [1:0] prp_hold_lane_reg;
+    reg [LANE_W-1:0] prp_hold_wdata_reg;
     reg fw_hold_valid_reg;
     reg [STORE_ADDR_W-1:0] fw_hold_addr_reg;
     reg store_rd_prp_reg;
     reg store_rd_fw_reg;
+    reg lane_wb_reg;
     reg prp_rsp_valid_reg;
     reg fw_rsp_valid_reg;
     reg [DATA_W-1:0] cmd_rsp_data_reg;
@@ -135,6 +167,7 @@ module rnv_tracker (
     reg [LEN_W-1:0] ttr_rsp_len_reg;
     reg [SLOT_W-1:0] ttr_rsp_slot_reg;
     reg ttr_rsp_slot_valid_reg;
+    reg ttr_rsp_write_reg;
     reg [TT_W-1:0] tt_fill_word;
     reg [TT_W-1:0] tt_ttw_word;
     reg [TT_W-1:0] tt_ttw_mask;
@@ -142,7 +175,12 @@ module rnv_tracker (
     wire [TAG_W-1:0] alloc_tag;
     wire [NUM_TAGS-1:0] err_vec;
     wire place_free;
+    wire media_waiting;
+    wire media_valid;
+    wire [TAG_W-1:0] media_tag;
+    wire [CLASS_W-1:0] media_class;
     wire [DATA_W-1:0] store_rdata;
+    wire [DATA_W-1:0] lane_merged;
     wire [1:0] store_grant;
     wire store_grant_idx;
     wire store_any;
@@ -157,21 +195,49 @@ module rnv_tracker (
 
     // Classify fetch beats
     wire first_beat = fbeat_valid && !fbeat_half;
-    wire entry_drop = fbeat_valid && fbeat_half && fbeat_drop;
-    wire entry_keep = fbeat_valid && fbeat_half && !fbeat_drop;
+    wire second_beat = fbeat_valid && fbeat_half;
+    wire entry_drop = second_beat && fbeat_drop;
+    wire entry_keep = second_beat && !fbeat_drop;
 
-    wire [OPC_W-1:0] beat_opcode = fbeat_data[`RNV_CMD_OPC];
-    wire             beat_media  = (fbeat_sqid != {QID_W{1'b0}})
-                                && ((beat_opcode == `RNV_OPC_FLUSH)
-                                 || (beat_opcode == `RNV_OPC_WRITE)
-                                 || (beat_opcode == `RNV_OPC_READ));
+    // Both halves seen through the 512-bit field map
+    /* verilator lint_off UNUSEDSIGNAL */
+    // A beat carries many fields the tracker never looks at.
+    wire [CMD_W-1:0] beat_view = {fbeat_data, fbeat_data};
+    wire [63:0] beat_prp1 = beat_view[`RNV_CMD_PRP1];
+    /* verilator lint_on UNUSEDSIGNAL */
 
-    // Let fetch writes own the store, reads share the rest
-    wire store_read = !fbeat_valid && store_any;
-    wire store_ce = fbeat_valid || store_read;
+    wire [OPC_W-1:0] beat_opcode = beat_view[`RNV_CMD_OPC];
+    wire [15:0] beat_nlb = beat_view[`RNV_CMD_NLB];
+    wire beat_io = (fbeat_sqid != {QID_W{1'b0}});
+    wire beat_rw = beat_io && ((beat_opcode == `RNV_OPC_WRITE) || (beat_opcode == `RNV_OPC_READ));
+    wire beat_media = beat_rw || (beat_io && (beat_opcode == `RNV_OPC_FLUSH));
+
+    // Size the entry and count its pages the cycle after the second half
+    wire [SIZE_W-1:0] entry_size = {{(SIZE_W - COUNT_W) {1'b0}}, entry_count_reg} << cfg_lbads;
+    wire entry_over = (entry_size > SIZE_MAX);
+    wire [LEN_W-1:0] entry_span = entry_size[LEN_W-1:0] + {{(LEN_W - OFFSET_W) {1'b0}}, entry_offset_reg};
+    wire entry_plain = !entry_rw_reg || entry_over || (entry_span <= SPAN_TWO_PAGES);
+    wire entry_short = (entry_span <= SPAN_FOUR_PAGES);
+    wire [CLASS_W-1:0] entry_list_class = entry_short ? `RNV_CLASS_SHORT : `RNV_CLASS_LONG;
+    wire [CLASS_W-1:0] entry_class = entry_plain ? `RNV_CLASS_PLAIN : entry_list_class;
+
+    // Serve the store: fetch writes first, then a lane write-back, then reads. From a
+    // lane write's read until its write-back no other read is served, so the response
+    // register keeps the word being merged.
+    wire lane_capture = store_rd_prp_reg && prp_hold_write_reg;
+    wire lane_busy = lane_capture || lane_wb_reg;
+    wire lane_wb_go = lane_wb_reg && !fbeat_valid;
+    wire store_read = !fbeat_valid && !lane_busy && store_any;
+    wire store_ce = fbeat_valid || store_read || lane_wb_go;
+    wire store_we = fbeat_valid || lane_wb_go;
     wire [STORE_ADDR_W-1:0] store_waddr = {fbeat_half ? entry_tag_reg : alloc_tag, fbeat_half};
     wire [STORE_ADDR_W-1:0] store_raddr = store_grant_idx ? fw_hold_addr_reg : prp_hold_addr_reg;
-    wire [STORE_ADDR_W-1:0] store_addr = fbeat_valid ? store_waddr : store_raddr;
+    wire [STORE_ADDR_W-1:0] store_addr = fbeat_valid ? store_waddr : (lane_wb_reg ? prp_hold_addr_reg : store_raddr);
+    wire [DATA_W-1:0] store_wdata = fbeat_valid ? fbeat_data : cmd_rsp_data_reg;
+
+    wire prp_take = prp_cmd_req_valid && prp_cmd_req_ready;
+    wire fw_take = fw_cmd_req_valid && fw_cmd_req_ready;
+    wire prp_read_done = store_read && store_grant[0] && !prp_hold_write_reg;
 
     // Write the table on the fill, else take a PRP walker write
     wire ttw_take = ttw_valid && ttw_ready;
@@ -211,10 +277,12 @@ module rnv_tracker (
         tt_ttw_word[TT_LEN_LSB+:LEN_W]   = ttw_len;
         tt_ttw_word[TT_SLOT_LSB+:SLOT_W] = ttw_slot;
         tt_ttw_word[TT_SLOT_VALID_BIT]   = ttw_slot_valid;
+        tt_ttw_word[TT_WRITE_BIT]        = ttw_write;
         tt_ttw_mask                      = {TT_W{1'b0}};
         tt_ttw_mask[TT_LEN_LSB+:LEN_W]   = {LEN_W{1'b1}};
         tt_ttw_mask[TT_SLOT_LSB+:SLOT_W] = {SLOT_W{1'b1}};
         tt_ttw_mask[TT_SLOT_VALID_BIT]   = 1'b1;
+        tt_ttw_mask[TT_WRITE_BIT]        = 1'b1;
     end
 
     assign prp_cmd_req_ready  = live_reg && !prp_hold_valid_reg;
@@ -229,6 +297,7 @@ module rnv_tracker (
     assign ttr_rsp_len        = ttr_rsp_len_reg;
     assign ttr_rsp_slot       = ttr_rsp_slot_reg;
     assign ttr_rsp_slot_valid = ttr_rsp_slot_valid_reg;
+    assign ttr_rsp_write      = ttr_rsp_write_reg;
 
     // Tag pool and reservations
     rnv_tracker_tags #(
@@ -243,6 +312,8 @@ module rnv_tracker (
         .unrsv_valid  (unrsv_valid),
         .unrsv_count  (unrsv_count),
         .rsv_avail    (rsv_avail),
+        .rsv_avail_io (rsv_avail_io),
+        .media_waiting(media_waiting),
         .alloc_valid  (first_beat),
         .alloc_tag    (alloc_tag),
         .drop_valid   (entry_drop),
@@ -263,14 +334,23 @@ module rnv_tracker (
     // Capture the first half of each entry
     always @(posedge clk) begin
         if (first_beat) begin
-            entry_tag_reg   <= alloc_tag;
-            entry_sqid_reg  <= fbeat_sqid;
-            entry_cid_reg   <= fbeat_data[`RNV_CMD_CID];
-            entry_media_reg <= beat_media;
+            entry_tag_reg    <= alloc_tag;
+            entry_sqid_reg   <= fbeat_sqid;
+            entry_cid_reg    <= fbeat_data[`RNV_CMD_CID];
+            entry_media_reg  <= beat_media;
+            entry_rw_reg     <= beat_rw;
+            entry_offset_reg <= beat_prp1[OFFSET_W-1:0];
         end
     end
 
-    // Fill the tag table the cycle after the second half
+    // Count the blocks of the second half
+    always @(posedge clk) begin
+        if (second_beat) begin
+            entry_count_reg <= {1'b0, beat_nlb} + {{(COUNT_W - 1) {1'b0}}, 1'b1};
+        end
+    end
+
+    // Fill the tag table and queue the entry the cycle after the second half
     always @(posedge clk) begin
         if (rst || ctl_clear) begin
             tt_fill_reg <= 1'b0;
@@ -287,9 +367,9 @@ module rnv_tracker (
     ) u_store (
         .clk  (clk),
         .ce   (store_ce),
-        .we   (fbeat_valid),
+        .we   (store_we),
         .addr (store_addr),
-        .wdata(fbeat_data),
+        .wdata(store_wdata),
         .rdata(store_rdata)
     );
 
@@ -306,18 +386,19 @@ module rnv_tracker (
         .grant_valid(store_any)
     );
 
-    // Hold one store read request per client
+    // Hold one store request per client. A request once taken is always answered,
+    // also across ctl_clear, because its client waits for the response.
     always @(posedge clk) begin
-        if (rst || ctl_clear) begin
+        if (rst) begin
             prp_hold_valid_reg <= 1'b0;
             fw_hold_valid_reg  <= 1'b0;
         end else begin
-            if (prp_cmd_req_valid && prp_cmd_req_ready) begin
+            if (prp_take) begin
                 prp_hold_valid_reg <= 1'b1;
-            end else if (store_read && store_grant[0]) begin
+            end else if (prp_read_done || lane_wb_go) begin
                 prp_hold_valid_reg <= 1'b0;
             end
-            if (fw_cmd_req_valid && fw_cmd_req_ready) begin
+            if (fw_take) begin
                 fw_hold_valid_reg <= 1'b1;
             end else if (store_read && store_grant[1]) begin
                 fw_hold_valid_reg <= 1'b0;
@@ -326,17 +407,45 @@ module rnv_tracker (
     end
 
     always @(posedge clk) begin
-        if (prp_cmd_req_valid && prp_cmd_req_ready) begin
-            prp_hold_addr_reg <= prp_cmd_req_addr;
+        if (prp_take) begin
+            prp_hold_addr_reg  <= prp_cmd_req_addr;
+            prp_hold_write_reg <= prp_cmd_req_write;
+            prp_hold_lane_reg  <= prp_cmd_req_lane;
+            prp_hold_wdata_reg <= prp_cmd_req_wdata;
         end
-        if (fw_cmd_req_valid && fw_cmd_req_ready) begin
+        if (fw_take) begin
             fw_hold_addr_reg <= fw_cmd_req_addr;
+        end
+    end
+
+    // Replace the written lane in the word read
+    genvar lane;
+    generate
+        for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+            localparam [1:0] LANE_INDEX = lane;
+
+            assign lane_merged[lane*LANE_W+:LANE_W] = (prp_hold_lane_reg == LANE_INDEX)
+                                                    ? prp_hold_wdata_reg
+                                                    : store_rdata[lane*LANE_W+:LANE_W];
+        end
+    endgenerate
+
+    // Owe a write-back from the merge until the store is free of fetch beats. A fetch
+    // beat never addresses the word, because the walker writes lanes only of a tag it
+    // holds and fetch writes only free tags, so the merged word cannot go stale.
+    always @(posedge clk) begin
+        if (rst) begin
+            lane_wb_reg <= 1'b0;
+        end else if (lane_capture) begin
+            lane_wb_reg <= 1'b1;
+        end else if (lane_wb_go) begin
+            lane_wb_reg <= 1'b0;
         end
     end
 
     // Register the store word and pulse its response
     always @(posedge clk) begin
-        if (rst || ctl_clear) begin
+        if (rst) begin
             store_rd_prp_reg  <= 1'b0;
             store_rd_fw_reg   <= 1'b0;
             prp_rsp_valid_reg <= 1'b0;
@@ -344,14 +453,14 @@ module rnv_tracker (
         end else begin
             store_rd_prp_reg  <= store_read && store_grant[0];
             store_rd_fw_reg   <= store_read && store_grant[1];
-            prp_rsp_valid_reg <= store_rd_prp_reg;
+            prp_rsp_valid_reg <= (store_rd_prp_reg && !prp_hold_write_reg) || lane_wb_go;
             fw_rsp_valid_reg  <= store_rd_fw_reg;
         end
     end
 
     always @(posedge clk) begin
         if (store_rd_prp_reg || store_rd_fw_reg) begin
-            cmd_rsp_data_reg <= store_rdata;
+            cmd_rsp_data_reg <= lane_capture ? lane_merged : store_rdata;
         end
     end
 
@@ -384,9 +493,9 @@ module rnv_tracker (
         .grant_valid(tt_any)
     );
 
-    // Hold one table read from the PRP walker
+    // Hold one table read from the PRP walker, answered also across ctl_clear
     always @(posedge clk) begin
-        if (rst || ctl_clear) begin
+        if (rst) begin
             ttr_hold_valid_reg <= 1'b0;
         end else if (ttr_req_valid && ttr_req_ready) begin
             ttr_hold_valid_reg <= 1'b1;
@@ -403,7 +512,7 @@ module rnv_tracker (
 
     // Route table data to its reader
     always @(posedge clk) begin
-        if (rst || ctl_clear) begin
+        if (rst) begin
             tt_owner_reg      <= 3'b000;
             ttr_rsp_valid_reg <= 1'b0;
         end else begin
@@ -417,6 +526,7 @@ module rnv_tracker (
             ttr_rsp_len_reg        <= tt_rd_data[TT_LEN_LSB+:LEN_W];
             ttr_rsp_slot_reg       <= tt_rd_data[TT_SLOT_LSB+:SLOT_W];
             ttr_rsp_slot_valid_reg <= tt_rd_data[TT_SLOT_VALID_BIT];
+            ttr_rsp_write_reg      <= tt_rd_data[TT_WRITE_BIT];
         end
     end
 
@@ -428,15 +538,16 @@ module rnv_tracker (
         .rst            (rst),
         .ctl_clear      (ctl_clear),
         .ctl_stop       (ctl_stop),
-        .push_valid     (entry_keep),
+        .push_valid     (tt_fill_reg),
         .push_tag       (entry_tag_reg),
         .push_media     (entry_media_reg),
+        .push_class     (entry_class),
         .cons_done_valid(cons_done_valid),
         .cons_done_count(cons_done_count),
         .place_free     (place_free),
-        .disp_valid     (disp_valid),
-        .disp_ready     (disp_ready),
-        .disp_tag       (disp_tag),
+        .media_valid    (media_valid),
+        .media_tag      (media_tag),
+        .media_class    (media_class),
         .mbx_rd_req     (mbx_rd_req),
         .mbx_rd_tag     (mbx_rd_tag),
         .mbx_rd_grant   (tt_grant[RD_MBX]),
@@ -445,6 +556,24 @@ module rnv_tracker (
         .mbx_tag        (mbx_tag),
         .mbx_sqid       (mbx_sqid),
         .mbx_pop        (mbx_pop)
+    );
+
+    // Media dispatch state and pick
+    rnv_tracker_pick u_pick (
+        .clk          (clk),
+        .rst          (rst),
+        .ctl_clear    (ctl_clear),
+        .ctl_stop     (ctl_stop),
+        .set_valid    (media_valid),
+        .set_tag      (media_tag),
+        .set_class    (media_class),
+        .prp_slot_free(prp_slot_free),
+        .prp_list_done(prp_list_done),
+        .disp_valid   (disp_valid),
+        .disp_ready   (disp_ready),
+        .disp_tag     (disp_tag),
+        .disp_class   (disp_class),
+        .media_waiting(media_waiting)
     );
 
     // Completion requests

@@ -4,34 +4,39 @@
 module rnv_tracker_disp #(
     parameter DEPTH_LOG = 4
 ) (
-    input  wire                  clk,
-    input  wire                  rst,
-    input  wire                  ctl_clear,
-    input  wire                  ctl_stop,
-    input  wire                  push_valid,
-    input  wire [`RNV_TAG_W-1:0] push_tag,
-    input  wire                  push_media,
-    input  wire                  cons_done_valid,
-    input  wire [           2:0] cons_done_count,
-    output wire                  place_free,
-    output wire                  disp_valid,
-    input  wire                  disp_ready,
-    output wire [`RNV_TAG_W-1:0] disp_tag,
-    output wire                  mbx_rd_req,
-    output wire [`RNV_TAG_W-1:0] mbx_rd_tag,
-    input  wire                  mbx_rd_grant,
-    input  wire [`RNV_QID_W-1:0] mbx_rd_sqid,
-    output wire                  mbx_valid,
-    output wire [`RNV_TAG_W-1:0] mbx_tag,
-    output wire [`RNV_QID_W-1:0] mbx_sqid,
-    input  wire                  mbx_pop
+    input  wire                    clk,
+    input  wire                    rst,
+    input  wire                    ctl_clear,
+    input  wire                    ctl_stop,
+    input  wire                    push_valid,
+    input  wire [  `RNV_TAG_W-1:0] push_tag,
+    input  wire                    push_media,
+    input  wire [`RNV_CLASS_W-1:0] push_class,
+    input  wire                    cons_done_valid,
+    input  wire [             2:0] cons_done_count,
+    output wire                    place_free,
+    output wire                    media_valid,
+    output wire [  `RNV_TAG_W-1:0] media_tag,
+    output wire [`RNV_CLASS_W-1:0] media_class,
+    output wire                    mbx_rd_req,
+    output wire [  `RNV_TAG_W-1:0] mbx_rd_tag,
+    input  wire                    mbx_rd_grant,
+    input  wire [  `RNV_QID_W-1:0] mbx_rd_sqid,
+    output wire                    mbx_valid,
+    output wire [  `RNV_TAG_W-1:0] mbx_tag,
+    output wire [  `RNV_QID_W-1:0] mbx_sqid,
+    input  wire                    mbx_pop
 );
 
     localparam NUM_TAGS = `RNV_NUM_TAGS;
     localparam TAG_W = `RNV_TAG_W;
     localparam QID_W = `RNV_QID_W;
-    localparam ENTRY_W = TAG_W + 1;
+    localparam CLASS_W = `RNV_CLASS_W;
+    localparam ENTRY_W = CLASS_W + TAG_W;
     localparam REL_W = DEPTH_LOG + 1;
+
+    // Queue entries carry the class of a media command, or this value for the mailbox
+    localparam [CLASS_W-1:0] KIND_MAILBOX = {CLASS_W{1'b1}};
 
     localparam [NUM_TAGS-1:0] TAG_ONE = {{(NUM_TAGS - 1) {1'b0}}, 1'b1};
 
@@ -42,8 +47,6 @@ module rnv_tracker_disp #(
     localparam [1:0] MBX_SHOW = 2'd3;
 
     reg [REL_W-1:0] release_count_reg;
-    reg disp_valid_reg;
-    reg [TAG_W-1:0] disp_tag_reg;
     reg [NUM_TAGS-1:0] pend_reg;
     reg [1:0] mbx_state_reg;
     reg mbx_valid_reg;
@@ -65,15 +68,15 @@ module rnv_tracker_disp #(
     wire [TAG_W-1:0] pend_above_first;
     wire [NUM_TAGS-1:0] above_mask;
 
+    wire [CLASS_W-1:0] push_kind = push_media ? push_class : KIND_MAILBOX;
+
     // Split the queue head
-    wire head_media = queue_out_data[TAG_W];
+    wire [CLASS_W-1:0] head_class = queue_out_data[ENTRY_W-1-:CLASS_W];
+    wire head_media = (head_class != KIND_MAILBOX);
     wire [TAG_W-1:0] head_tag = queue_out_data[TAG_W-1:0];
 
-    // Release the head once consumed, never while stopped
-    wire head_released = queue_out_valid && (release_count_reg != {REL_W{1'b0}}) && !ctl_stop;
-    wire disp_open = !disp_valid_reg || disp_ready;
-    wire head_pop = head_released && (!head_media || disp_open);
-    wire head_to_disp = head_pop && head_media;
+    // Release the head once consumed, never while stopped, and never hold it
+    wire head_pop = queue_out_valid && (release_count_reg != {REL_W{1'b0}}) && !ctl_stop;
     wire head_to_mbx = head_pop && !head_media;
 
     wire [REL_W-1:0] release_add = cons_done_valid
@@ -86,14 +89,15 @@ module rnv_tracker_disp #(
 
     wire [TAG_W-1:0] mbx_pick = pend_above_any ? pend_above_first : pend_first;
 
-    assign place_free = head_pop;
-    assign disp_valid = disp_valid_reg;
-    assign disp_tag   = disp_tag_reg;
-    assign mbx_rd_req = (mbx_state_reg == MBX_LOOKUP);
-    assign mbx_rd_tag = mbx_tag_reg;
-    assign mbx_valid  = mbx_valid_reg;
-    assign mbx_tag    = mbx_tag_reg;
-    assign mbx_sqid   = mbx_sqid_reg;
+    assign place_free  = head_pop;
+    assign media_valid = head_pop && head_media;
+    assign media_tag   = head_tag;
+    assign media_class = head_class;
+    assign mbx_rd_req  = (mbx_state_reg == MBX_LOOKUP);
+    assign mbx_rd_tag  = mbx_tag_reg;
+    assign mbx_valid   = mbx_valid_reg;
+    assign mbx_tag     = mbx_tag_reg;
+    assign mbx_sqid    = mbx_sqid_reg;
 
     // Hold entries in fetch order
     rnv_fifo #(
@@ -105,7 +109,7 @@ module rnv_tracker_disp #(
         .clear    (ctl_clear),
         .in_valid (push_valid && queue_in_ready),
         .in_ready (queue_in_ready),
-        .in_data  ({push_media, push_tag}),
+        .in_data  ({push_kind, push_tag}),
         .out_valid(queue_out_valid),
         .out_ready(head_pop),
         .out_data (queue_out_data),
@@ -118,23 +122,6 @@ module rnv_tracker_disp #(
             release_count_reg <= {REL_W{1'b0}};
         end else begin
             release_count_reg <= release_count_reg + release_add - {{(REL_W - 1) {1'b0}}, head_pop};
-        end
-    end
-
-    // Present media commands
-    always @(posedge clk) begin
-        if (rst || ctl_clear) begin
-            disp_valid_reg <= 1'b0;
-        end else if (head_to_disp) begin
-            disp_valid_reg <= 1'b1;
-        end else if (disp_ready) begin
-            disp_valid_reg <= 1'b0;
-        end
-    end
-
-    always @(posedge clk) begin
-        if (head_to_disp) begin
-            disp_tag_reg <= head_tag;
         end
     end
 

@@ -13,6 +13,8 @@ module rnv_tracker_tags #(
     input  wire                       unrsv_valid,
     input  wire [                2:0] unrsv_count,
     output wire [                2:0] rsv_avail,
+    output wire [                2:0] rsv_avail_io,
+    input  wire                       media_waiting,
     input  wire                       alloc_valid,
     output wire [     `RNV_TAG_W-1:0] alloc_tag,
     input  wire                       drop_valid,
@@ -34,11 +36,14 @@ module rnv_tracker_tags #(
     localparam TAG_W = `RNV_TAG_W;
     localparam CNT_W = `RNV_BUSY_CNT_W;
     localparam RSV_MAX = 4;
+    localparam ADMIN_RESERVE = 4;
 
     localparam [NUM_TAGS-1:0] TAG_ONE = {{(NUM_TAGS - 1) {1'b0}}, 1'b1};
     localparam [CNT_W-1:0] TAG_CREDITS = NUM_TAGS;
     localparam [PLACE_CNT_W-1:0] PLACE_FULL = PLACES;
     localparam [2:0] RSV_LIMIT = RSV_MAX;
+    localparam [CNT_W-1:0] IO_FLOOR = ADMIN_RESERVE;
+    localparam [CNT_W-1:0] IO_FULL = ADMIN_RESERVE + RSV_MAX;
 
     reg [NUM_TAGS-1:0] busy_reg;
     reg [NUM_TAGS-1:0] err_reg;
@@ -76,10 +81,17 @@ module rnv_tracker_tags #(
     wire [2:0] place_limit = (place_credit_reg >= {{(PLACE_CNT_W - 3) {1'b0}}, RSV_LIMIT})
                            ? RSV_LIMIT : place_credit_reg[2:0];
 
-    assign rsv_avail  = !live_reg ? 3'd0 : ((tag_limit < place_limit) ? tag_limit : place_limit);
-    assign alloc_tag  = next_free_reg;
-    assign err_vec    = err_reg;
-    assign busy_count = busy_count_reg;
+    // Keep tags back for the admin SQ while media commands wait
+    wire [2:0] io_credit = tag_credit_reg[2:0] - IO_FLOOR[2:0];
+    wire [2:0] io_tag_limit = (tag_credit_reg >= IO_FULL) ? RSV_LIMIT
+                            : ((tag_credit_reg > IO_FLOOR) ? io_credit : 3'd0);
+    wire [2:0] io_limit = media_waiting ? io_tag_limit : tag_limit;
+
+    assign rsv_avail    = !live_reg ? 3'd0 : ((tag_limit < place_limit) ? tag_limit : place_limit);
+    assign rsv_avail_io = !live_reg ? 3'd0 : ((io_limit < place_limit) ? io_limit : place_limit);
+    assign alloc_tag    = next_free_reg;
+    assign err_vec      = err_reg;
+    assign busy_count   = busy_count_reg;
 
     // Find the lowest free tag
     rnv_find #(

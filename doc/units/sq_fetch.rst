@@ -11,7 +11,9 @@ Arbitration
 -----------
 
 An SQ is eligible when its ``sq_ready`` flag is set and its fetch enable is on
-(``fetch_en_admin`` for SQ 0, ``fetch_en_io`` for SQs 1 to 32). A round-robin
+(``fetch_en_admin`` for SQ 0, ``fetch_en_io`` for SQs 1 to 32). An I/O SQ is
+eligible only while ``rsv_avail_io`` is not zero, which the tracker holds at zero
+while the last four tags are kept for the admin SQ. A round-robin
 arbiter over the 33 eligible flags picks a new SQ, and the unit then keeps that
 SQ for a burst of up to 2^AB commands (AB is ``cfg_arb_burst``, sampled when the
 burst starts; 7 means no limit). The burst ends, and the arbiter picks again
@@ -30,8 +32,9 @@ burst starts.
 Claim size
 ----------
 
-Each claim asks for r entries, where r is the smallest of 4, ``rsv_avail`` and
-the commands left in the burst. The unit reserves r tags (``rsv_valid``) in the
+Each claim asks for r entries, where r is the smallest of 4, the reservation count
+of the picked SQ (``rsv_avail`` for SQ 0, ``rsv_avail_io`` for the others) and the
+commands left in the burst. The unit reserves r tags (``rsv_valid``) in the
 cycle the claim is raised, so the tracker always has room for the data. When the
 store grants n entries, the difference r - n returns on ``unrsv_valid`` in the
 cycle after the response, and no pulse is sent when it is zero.
@@ -39,12 +42,12 @@ cycle after the response, and no pulse is sent when it is zero.
 =======================  ===========================================================
 first claim of a burst   AB 0: 1 entry, AB 1: 2 entries, AB 2 or more: 4 entries
 later claims             smallest of 4 and the commands left (any AB from 2 up)
-every claim              no more than ``rsv_avail`` in the cycle before the claim
+every claim              no more than the SQ's count in the cycle before the claim
 =======================  ===========================================================
 
 A claim is started only when all of the following are true: no claim is open
 and the previous response is at least one cycle old, fewer than four reads are
-open, the read address register is empty, ``rsv_avail`` is not zero, and no
+open, the read address register is empty, the picked SQ's count is not zero, and no
 fetch read error has been seen since the last reset or ``ctl_clear``.
 
 Pipeline
@@ -129,13 +132,14 @@ claim, reservation, consume     37     requests, pulses, open reads, fatal flag
 ==============================  =====  ===============================================
 
 Synthesis of the unit alone at 333 MHz gives 501 flops and closes timing with about
-0.9 ns to spare, the longest path running from the fetch enables through the
-arbiter into its pointer.
+0.75 ns to spare, the longest path running from the fetch enables and
+``rsv_avail_io`` through the arbiter into its pointer.
 
 Hazards
 -------
 
-``rsv_avail`` reflects a reservation from the cycle after its pulse. A claim is
+``rsv_avail`` and ``rsv_avail_io`` reflect a reservation from the cycle after its
+pulse. A claim is
 decided no earlier than the cycle after the previous claim's response, so the
 value used never misses a reservation of this unit. An unreservation that is not
 yet reflected only makes the value smaller, which is safe.
@@ -157,7 +161,8 @@ Verification
 ------------
 
 The checker ``rnv_sq_fetch_checker`` asserts that handshakes hold, one claim and
-one consume are open at a time, claims stay within ``rsv_avail``, the enables and
+one consume are open at a time, claims stay within ``rsv_avail`` (and I/O claims
+within ``rsv_avail_io``), the enables and
 ``sq_ready``, unreservations equal r - n, read lengths are whole entries, the
 queues never overflow, ``fetch_r_last`` falls on beat 2n - 1, halves alternate,
 drops fall only on second halves and ``fetch_fatal`` pulses once.
@@ -169,4 +174,7 @@ read errors. It checks each claim's SQ and size against a reference round-robin
 arbiter, the burst limit for AB = 0, 1, 2, 3, 6 and 7, every unreservation, every
 read address and length, every forwarded beat with its half and drop flag, every
 consume and ``cons_done``, the fatal pulse count, the idle fetch latency, reset in
-mid-traffic and ``ctl_clear`` after each phase.
+mid-traffic and ``ctl_clear`` after each phase. Its tracker model keeps four tags
+back from I/O SQs while the reserve is on: with only four tags it checks that the
+admin SQ is fetched and no I/O SQ is claimed, and with the reserve switched on and
+off under an unlimited burst it checks that admin claims cut into I/O bursts.

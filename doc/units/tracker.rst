@@ -2,18 +2,22 @@ Command tracker
 ===============
 
 ``rnv_tracker`` owns the 128 tags. It gives each fetched entry a tag, keeps the
-command in the command store and its identity in the tag table, routes the tag to
-the PRP walker or to the firmware mailbox, and turns media dones, firmware posts
-and PRP rejections into completion requests for the completion engine. The unit
-is split into four modules under a top that holds both memories and their port
-arbitration.
+command in the command store and its identity in the tag table, classes each media
+command by the PRP layout it will need, releases every entry once its consume is
+done, and hands the tag to the PRP walker or to the firmware mailbox. It also turns
+media dones, firmware posts and PRP rejections into completion requests for the
+completion engine. The unit is split into five modules under a top that holds both
+memories, their port arbitration and the class stage.
 
 =======================  ================================================================
 module                   contents
 =======================  ================================================================
-``rnv_tracker``          fetch beat capture, command store, tag table, read arbitration
+``rnv_tracker``          fetch beat capture, class stage, command store with lane writes,
+                         tag table, read arbitration
 ``rnv_tracker_tags``     busy and error vectors, free-tag pick, reservation credits
-``rnv_tracker_disp``     dispatch queue, release count, ``disp_*``, mailbox
+``rnv_tracker_disp``     dispatch queue, release count, mailbox
+``rnv_tracker_pick``     dispatch state of each tag, round-robin pick, ``disp_*``,
+                         list credit
 ``rnv_tracker_creq``     fence FIFO, post and rejection holding registers, ``creq_*``
 ``rnv_find``             lowest set bit of a vector, as a binary tree (common)
 =======================  ================================================================
@@ -44,7 +48,47 @@ place credit     16              minus ``rsv_count``, plus ``unrsv_count``, plus
 
 A delivered entry moves one reservation to a busy tag and a queue place, so it
 leaves both counters unchanged. ``busy_tags`` is a counter kept beside the busy
-vector.
+vector. Because an entry leaves the dispatch queue as soon as its consume is done,
+whatever the PRP walker is doing, a place is never held for long.
+
+``rsv_avail_io`` is the count that the fetch unit uses for I/O SQs. It equals
+``rsv_avail`` while no tag is in dispatch state. While any tag is, it is computed
+with the tag credit less 4 (floored at 0), so I/O SQs leave four tags to the admin
+SQ even when the FTL takes no media command. The flag that selects it is a
+register loaded with the OR of the dispatch state, so it follows a change of the
+state by one cycle.
+
+Classification
+--------------
+
+Each kept entry gets a class from its opcode, SQID, PRP1 bits 11:0, NLB and
+``cfg_lbads``. A Read or Write from an I/O SQ whose size
+``(NLB + 1) << cfg_lbads`` is at most 128 KiB spans
+``ceil((PRP1[11:0] + size) / 4096)`` pages. One or two pages give class 0 (plain),
+three or four give class 1 (short list) and five or more give class 2 (long list).
+Every other media command, a Flush or an oversized Read or Write, is plain. The size
+is computed in 32 bits, which is exact for every value of the 4-bit ``cfg_lbads``,
+so a large NLB never wraps into a short length.
+
+The work is spread over the entry's beats so that no path is long.
+
+=============  =================================================================
+cycle          action
+=============  =================================================================
+first half     register PRP1 bits 11:0 and the Read or Write flag with the SQID,
+               CID and media flag
+second half S  register NLB + 1
+S + 1          shift by ``cfg_lbads``, compare with 128 KiB, add the offset,
+               compare the span with 8 and 16 KiB; fill the tag table and push
+               ``{class, tag}`` into the dispatch queue
+=============  =================================================================
+
+The next first half can arrive in S + 1, and it overwrites the first-half
+registers only at the end of that cycle, so the class stage still reads the
+entry's own offset. Second halves are at least two cycles apart. The class that
+the tracker gives goes out with ``disp_class``, and the walker rejects a command
+whose class at check differs, which only a change of ``cfg_lbads`` between the
+two can cause.
 
 Command store
 -------------
@@ -57,13 +101,37 @@ without a beat round robin. The word read is registered into one 256-bit respons
 register that both clients see, and the response pulse names its owner.
 
 =========  =========================================================
-cycle      event
+cycle      read
 =========  =========================================================
 0          request accepted into the holding register
 1          store read, when no fetch beat arrives
 2          store output registered
 3          ``prp_cmd_rsp_valid`` or ``fw_cmd_rsp_valid``
 =========  =========================================================
+
+The walker's port also writes one 64-bit lane (``prp_cmd_req_write``), which the
+walker uses to keep a short PRP list in the command. The macro has no write mask,
+so the tracker reads the word, replaces the lane as the word enters the response
+register, and writes the response register back.
+
+=========  ===================================================================
+cycle      lane write
+=========  ===================================================================
+0          request accepted, with its lane and 64-bit value
+1          store read, when no fetch beat arrives
+2          store output registered with the lane replaced
+3 or later write-back, in the first cycle without a fetch beat
+next       ``prp_cmd_rsp_valid`` (its data is the merged word, and has no use)
+=========  ===================================================================
+
+From the read until the write-back the store serves no other read, so nothing can
+overwrite the response register while it holds the word being merged. The write
+request stays in its holding register until the write-back, so ``prp_cmd_req_ready``
+is low all that time. Fetch beats still go first. The read-modify-write is safe
+against them, because the walker writes lanes only of a tag it was given and a
+fetch beat writes only a tag that was free, so no beat touches the word in flight.
+Any read of the word accepted after the write request, from either client,
+returns the new lane.
 
 Tag table
 ---------
@@ -79,11 +147,12 @@ media flag         22      tracker
 byte length        40:23   PRP walker (``ttw``)
 PRP slot           43:41   PRP walker
 slot valid         44      PRP walker
+Write flag         45      PRP walker (``ttw_write``), read as ``ttr_rsp_write``
 =================  ======  =============================================
 
 The tracker writes the whole word one cycle after a kept second half, from the
 SQID, CID and opcode class it captured from the first half, and clears the PRP
-fields. ``ttw`` writes only its three fields through the write mask. The fill write
+fields. ``ttw`` writes only its four fields through the write mask. The fill write
 owns the write port, so ``ttw_ready`` is low in that cycle only, and since second
 halves are at least two cycles apart ``ttw`` never waits two cycles in a row.
 
@@ -99,13 +168,49 @@ keeps the rule true for any neighbour.
 Dispatch queue
 --------------
 
-Kept entries enter a 16-place ``rnv_fifo`` as ``{media, tag}`` in fetch order. An
+Kept entries enter a 16-place ``rnv_fifo`` as ``{kind, tag}`` in fetch order,
+where the kind is the class of a media command or 3 for a mailbox command. An
 entry is media when its SQID is not 0 and its opcode is 0x00, 0x01 or 0x02.
-``cons_done_count`` adds to a release count, and the head leaves only while that
-count is not zero and ``ctl_stop`` is low. A media head moves into the ``disp_*``
-output register when that register is empty or being taken. Any other head sets
-its tag's bit in the 128-bit mailbox pending vector and never waits. Dropped
-entries never enter the queue.
+``cons_done_count`` adds to a release count, and the head leaves whenever that
+count is not zero and ``ctl_stop`` is low. It never waits for anything else. A
+media head sets the tag's dispatch state to its class, and any other head sets
+the tag's bit in the 128-bit mailbox pending vector. Dropped entries never enter
+the queue.
+
+Dispatch state and pick
+-----------------------
+
+Each tag has two bits of dispatch state, its class plus one (0 none, 1 plain,
+2 short list, 3 long list). A tag is eligible when it is plain, when it is a short
+list and the tracker holds the list credit, or when it is a long list, the credit
+is held and ``prp_slot_free`` is high.
+
+The pick takes two cycles, so that neither the 128-bit search nor the load sits
+behind the other or in front of a port.
+
+==========  =====================================================================
+stage       action
+==========  =====================================================================
+search      every cycle, register the lowest eligible tag above the last pick,
+            else the lowest eligible tag, as the candidate (two finders, as in
+            the mailbox)
+load        when the ``disp_*`` register is empty, ``ctl_stop`` is low and the
+            candidate is still eligible, load its tag and class, clear its state,
+            make it the last pick, and take the credit for a list
+==========  =====================================================================
+
+The candidate found in a load cycle is the tag being loaded, so it fails the
+eligibility check in the next cycle. The ``disp_*`` register cannot be empty
+again before the cycle after that, so the stale candidate costs no throughput,
+and the register is loaded at most every second cycle. A raised ``disp_valid``
+stays until ``disp_ready``, also while ``ctl_stop`` is high.
+
+The list credit is one flop, set at reset. It is taken in the cycle a class 1 or
+2 command is loaded and returned by ``prp_list_done``. So at most one listed
+command is in the walker or the ``disp_*`` register, and a long list is loaded only
+while a pool slot is free, which stays true because only the listed command can
+take a slot. A short list waits only for the credit and a long list also for the
+slot, while plain commands pass both.
 
 Mailbox
 -------
@@ -124,7 +229,8 @@ show         hold ``mbx_tag`` and ``mbx_sqid`` until ``mbx_pop``
 
 The pick uses two instances of the finder, one on the pending vector masked by
 the tags above the last pick. A pending tag therefore waits for at most 127 other
-presentations.
+presentations. Mailbox commands never wait for media dispatch, because the queue
+head leaves at once.
 
 Completion requests
 -------------------
@@ -151,54 +257,94 @@ A + 3      ``creq_valid``
 A request can be issued every second cycle while ``creq_ready`` is high. The
 error bit is sampled in cycle A + 2. For a media done it is final by then, because
 ``wr_err_valid`` arrives with the acknowledgement that releases the fence.
+``ftl_err_valid`` comes only for a tag at the FTL, so it never marks a tag that has
+been freed and taken again.
 
 Controller stop and clear
 -------------------------
 
-While ``ctl_stop`` is high no entry leaves the dispatch queue. A ``disp_valid``
-already raised stays until taken, and the mailbox keeps presenting tags that are
-already pending. ``ctl_clear`` frees every tag, clears the error and pending
-vectors, both FIFOs, the release count, the credits, every holding register and
-every output valid. The memories keep their contents.
+While ``ctl_stop`` is high no entry leaves the dispatch queue and no candidate is
+loaded. A ``disp_valid`` already raised stays until taken, and the mailbox keeps
+presenting tags that are already pending. ``ctl_clear`` frees every tag, clears
+the error, pending and dispatch state vectors, both FIFOs, the release count, the
+credits (the list credit returns to held), the candidate, the last pick, the
+completion holding registers and every output valid. The memories keep their
+contents.
+
+A request that the tracker has accepted on the store (a read or a lane write) or
+on ``ttr`` is served and answered even when ``ctl_clear`` comes before its
+response, because its client is waiting for it. The holding registers, the lane
+write-back and the response pulses are therefore reset by ``rst`` only. A lane
+write caught by a clear still writes its word, which belongs to a tag that the
+clear has just freed.
 
 State
 -----
 
-The synthesized unit has 1,406 registers outside the two macros.
+Synthesis of the unit alone gives 1,796 registers outside the two macros and
+closes at 333 MHz with about 0.8 ns to spare at the slow corner. The longest path
+runs from ``cfg_lbads`` through the class stage into the dispatch queue.
 
 ===================================  =========  =======================================
 item                                 flops      note
 ===================================  =========  =======================================
 busy, error, mailbox pending         384        one bit per tag each
-dispatch queue                       142        16 x 8 and pointers
-fence FIFO                           251        8 x 30 and pointers
+dispatch state                       256        two bits per tag
+dispatch queue                       162        16 x 9 and pointers
+fence FIFO                           254        8 x 30 and pointers
 command store response               256        shared by both readers
-completion holding, stage, output    216        post, rejection, read stage, ``creq_*``
-other control and capture            about 160  capture, holding and response registers
+lane write request and write-back    68         value, lane, write flag, write-back owed
+completion holding, stage, output    217        post, rejection, read stage, ``creq_*``
+pick, ``disp_*``, credits            27         candidate, last pick, output, list
+                                                credit, waiting flag
+class stage                          30         offset, Read or Write flag, NLB + 1
+other control and capture            about 140  capture, holding and response registers
 ===================================  =========  =======================================
 
 Verification
 ------------
 
-The unit testbench (``dv/unit/tracker``) plays fetch, the PRP walker, the write
-unit with its counts, M2H, firmware and the completion engine, and predicts
-every completion payload, the dispatch order, the mailbox contents and the busy
-count from its own model. The bound checker (``dv/checkers/rnv_tracker_checker.sv``)
-carries the handshake, FIFO, allocation, reservation, fence order and table
-collision properties.
+The unit testbench (``dv/unit/tracker``) plays fetch, the PRP walker (a plain path
+and a list path that share its ports), the write unit with its counts, M2H,
+firmware and the completion engine. It predicts every completion payload, the
+class of every dispatched command, the store contents after lane writes, the
+mailbox contents, the admin tag reserve and the busy count from its own model.
+The walker model finds a dispatched command by its CID, so the test does not
+depend on the tracker's tag choice or dispatch order. The bound checker
+(``dv/checkers/rnv_tracker_checker.sv``) carries the handshake, FIFO, allocation,
+reservation, fence order and table collision properties, and for dispatch:
+no tag in dispatch state, in the mailbox or on ``disp_*`` before the consume that
+covers it, one place per tag, loads only into an empty register and never while
+stopped, at most one listed command out, long lists only with ``prp_slot_free``,
+the exact ``rsv_avail_io``, and lane writes with no read between the read and the
+write-back.
 
 ==========================  =================================================================
 phase                       what it covers
 ==========================  =================================================================
 one Read                    completion within 4 cycles of the fence (3 measured)
-random traffic              6,000 entries, drops, rejections, data errors, random stops
+classification corners      100 to 180 commands per LBADS (0, 9 to 12, 15) with sizes one block
+                            either side of 4, 8, 12, 16, 20, 128 and 132 KiB less the offset,
+                            offsets from 0 to 4095, the largest NLB, Flush and other opcodes
+random traffic              6,000 entries, drops, rejections, data errors, random stops, a
+                            pool slot that comes and goes, lane writes of short lists and
+                            extra lanes, firmware rereads beside them
 backpressure                1,500 entries with a slow completion engine, reaching all 128
                             tags busy and a full fence FIFO
-round robin                 mailbox order after a partly served batch is refilled
-controller clear            clear with tags busy, then traffic again
+mailbox past media          the walker holds ``disp_ready`` low while I/O SQs fill 124 tags
+                            with media commands, then 60 admin commands pass the mailbox
+list credit                 a listed command held in the walker, plain commands pass, no
+                            other list is taken
+no pool slot                ``prp_slot_free`` low, plain commands and short lists pass, no
+                            long list is taken
+dispatch round robin        order after a partly taken batch is refilled with low tags
+mailbox round robin         mailbox order after a partly served batch is refilled
+controller clear            clear with tags busy, then a lane write, a firmware read and a
+                            table read accepted 0 to 5 cycles before a clear, each answered
+                            once, then traffic again
 reset                       reset input in mid-traffic, requests in the first cycle after it
 ==========================  =================================================================
 
 Run it with the simulator on ``dv/unit/tracker/tb.f``, top ``tb_tracker``. Each
-seed takes about two seconds and ends with the count of passed and failed checks.
+seed takes about four seconds and ends with the count of passed and failed checks.
 The testbench also runs in Verilator with ``--timing``.

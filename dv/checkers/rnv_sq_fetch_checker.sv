@@ -9,6 +9,7 @@ module rnv_sq_fetch_checker (
     input logic                      fetch_en_io,
     input logic [    `RNV_NUM_Q-1:0] sq_ready,
     input logic [               2:0] rsv_avail,
+    input logic [               2:0] rsv_avail_io,
     input logic                      rsv_valid,
     input logic [               2:0] rsv_count,
     input logic                      unrsv_valid,
@@ -55,7 +56,7 @@ module rnv_sq_fetch_checker (
 
     // Track fatal reports, read beats and entry halves
     always_ff @(posedge clk) begin
-        eligible_prev <= sq_ready & {{(`RNV_NUM_Q - 1) {fetch_en_io}}, fetch_en_admin};
+        eligible_prev <= sq_ready & {{(`RNV_NUM_Q - 1) {fetch_en_io && (rsv_avail_io != 3'd0)}}, fetch_en_admin};
         if (rst || ctl_clear) begin
             fatal_reported     <= 1'b0;
             beats_seen         <= 4'd0;
@@ -134,6 +135,16 @@ module rnv_sq_fetch_checker (
     ) && rsv_count == claim_count && rsv_count <= $past(
         rsv_avail
     ));
+
+    // I/O SQs reserve only from their own count, which keeps tags for the admin SQ
+    a_rsv_io :
+    assert property (@(posedge clk) disable iff (rst || ctl_clear)
+        rsv_valid && claim_sqid != '0 |-> rsv_count <= $past(
+        rsv_avail_io
+    ));
+
+    a_rsv_io_within :
+    assert property (@(posedge clk) disable iff (rst) rsv_avail_io <= rsv_avail);
 
     a_claim_has_rsv :
     assert property (@(posedge clk) disable iff (rst || ctl_clear) $rose(

@@ -8,7 +8,9 @@ module rnv_tracker_checker (
     input wire                       rst,
     input wire                       ctl_clear,
     input wire                       ctl_stop,
+    input wire [3:0]                 cfg_lbads,
     input wire [2:0]                 rsv_avail,
+    input wire [2:0]                 rsv_avail_io,
     input wire                       rsv_valid,
     input wire [2:0]                 rsv_count,
     input wire                       unrsv_valid,
@@ -23,9 +25,15 @@ module rnv_tracker_checker (
     input wire                       disp_valid,
     input wire                       disp_ready,
     input wire [`RNV_TAG_W-1:0]      disp_tag,
+    input wire [`RNV_CLASS_W-1:0]    disp_class,
+    input wire                       prp_slot_free,
+    input wire                       prp_list_done,
     input wire                       prp_cmd_req_valid,
     input wire                       prp_cmd_req_ready,
     input wire [`RNV_TAG_W:0]        prp_cmd_req_addr,
+    input wire                       prp_cmd_req_write,
+    input wire [1:0]                 prp_cmd_req_lane,
+    input wire [63:0]                prp_cmd_req_wdata,
     input wire                       prp_cmd_rsp_valid,
     input wire [`RNV_DATA_W-1:0]     prp_cmd_rsp_data,
     input wire                       ttw_valid,
@@ -34,10 +42,12 @@ module rnv_tracker_checker (
     input wire [`RNV_LEN_W-1:0]      ttw_len,
     input wire [`RNV_SLOT_W-1:0]     ttw_slot,
     input wire                       ttw_slot_valid,
+    input wire                       ttw_write,
     input wire                       ttr_req_valid,
     input wire                       ttr_req_ready,
     input wire [`RNV_TAG_W-1:0]      ttr_req_tag,
     input wire                       ttr_rsp_valid,
+    input wire                       ttr_rsp_write,
     input wire                       rej_valid,
     input wire                       rej_ready,
     input wire [`RNV_TAG_W-1:0]      rej_tag,
@@ -98,7 +108,23 @@ module rnv_tracker_checker (
     input wire                       tt_rd_en,
     input wire [`RNV_TAG_W-1:0]      tt_rd_addr,
     input wire                       tt_wr_en,
-    input wire [`RNV_TAG_W-1:0]      tt_wr_addr
+    input wire [`RNV_TAG_W-1:0]      tt_wr_addr,
+    input wire [`RNV_NUM_TAGS-1:0]   state_low,
+    input wire [`RNV_NUM_TAGS-1:0]   state_high,
+    input wire                       pick_load,
+    input wire [`RNV_TAG_W-1:0]      pick_tag,
+    input wire [`RNV_CLASS_W-1:0]    pick_class,
+    input wire                       list_credit,
+    input wire                       state_set,
+    input wire [`RNV_TAG_W-1:0]      state_set_tag,
+    input wire                       store_ce,
+    input wire                       store_we,
+    input wire [`RNV_TAG_W:0]        store_addr,
+    input wire                       store_read,
+    input wire                       lane_busy,
+    input wire                       lane_wb,
+    input wire                       prp_hold_write,
+    input wire [`RNV_TAG_W:0]        prp_hold_addr
 );
 /* verilator lint_on UNUSEDSIGNAL */
 
@@ -111,9 +137,11 @@ module rnv_tracker_checker (
     // Reservations held by fetch, entry halves and outstanding reads
     integer         held_rsv;
     reg             second_due;
-    reg             prp_rsp_due;
-    reg             fw_rsp_due;
-    reg             ttr_rsp_due;
+    integer         prp_rsp_due;
+    integer         fw_rsp_due;
+    integer         ttr_rsp_due;
+    reg             prp_write_due;
+    reg             wb_seen;
     reg             fence_seen;
     reg [CNT_W-1:0] last_fence;
     integer         busy_pop;
@@ -131,30 +159,12 @@ module rnv_tracker_checker (
         if (rst || ctl_clear) begin
             held_rsv    <= 0;
             second_due  <= 1'b0;
-            prp_rsp_due <= 1'b0;
-            fw_rsp_due  <= 1'b0;
-            ttr_rsp_due <= 1'b0;
             fence_seen  <= 1'b0;
         end else begin
             held_rsv <= held_rsv + (rsv_valid ? int'(rsv_count) : 0) - (unrsv_valid ? int'(unrsv_count) : 0)
                       - (first_beat ? 1 : 0);
             if (fbeat_valid) begin
                 second_due <= !fbeat_half;
-            end
-            if (prp_cmd_req_valid && prp_cmd_req_ready) begin
-                prp_rsp_due <= 1'b1;
-            end else if (prp_cmd_rsp_valid) begin
-                prp_rsp_due <= 1'b0;
-            end
-            if (fw_cmd_req_valid && fw_cmd_req_ready) begin
-                fw_rsp_due <= 1'b1;
-            end else if (fw_cmd_rsp_valid) begin
-                fw_rsp_due <= 1'b0;
-            end
-            if (ttr_req_valid && ttr_req_ready) begin
-                ttr_rsp_due <= 1'b1;
-            end else if (ttr_rsp_valid) begin
-                ttr_rsp_due <= 1'b0;
             end
             if (done_valid && done_ready) begin
                 fence_seen <= 1'b1;
@@ -163,16 +173,43 @@ module rnv_tracker_checker (
         end
     end
 
+    // Responses are owed across ctl_clear, so only reset ends them
+    always @(posedge clk) begin
+        if (rst) begin
+            prp_rsp_due   <= 0;
+            prp_write_due <= 1'b0;
+            fw_rsp_due    <= 0;
+            ttr_rsp_due   <= 0;
+            wb_seen       <= 1'b0;
+        end else begin
+            prp_rsp_due <= prp_rsp_due + ((prp_cmd_req_valid && prp_cmd_req_ready) ? 1 : 0)
+                         - (prp_cmd_rsp_valid ? 1 : 0);
+            fw_rsp_due  <= fw_rsp_due + ((fw_cmd_req_valid && fw_cmd_req_ready) ? 1 : 0)
+                         - (fw_cmd_rsp_valid ? 1 : 0);
+            ttr_rsp_due <= ttr_rsp_due + ((ttr_req_valid && ttr_req_ready) ? 1 : 0)
+                         - (ttr_rsp_valid ? 1 : 0);
+            if (prp_cmd_req_valid && prp_cmd_req_ready) begin
+                prp_write_due <= prp_cmd_req_write;
+                wb_seen       <= 1'b0;
+            end else if (prp_cmd_rsp_valid) begin
+                prp_write_due <= 1'b0;
+            end else if (store_we && !fbeat_valid) begin
+                wb_seen <= 1'b1;
+            end
+        end
+    end
+
     // Outputs idle in reset
     a_reset_quiet: assert property (@(posedge clk) rst && $past(rst) |->
         !disp_valid && !creq_valid && !mbx_valid && !prp_cmd_rsp_valid && !fw_cmd_rsp_valid
         && !ttr_rsp_valid && !prp_cmd_req_ready && !fw_cmd_req_ready && !ttw_ready
-        && !ttr_req_ready && !rej_ready && !fwpost_ready && !done_ready && (rsv_avail == 3'd0));
+        && !ttr_req_ready && !rej_ready && !fwpost_ready && !done_ready && (rsv_avail == 3'd0)
+        && (rsv_avail_io == 3'd0));
 
     // Outgoing handshakes hold until taken. A clear ends every handshake, so it sits
     // in the antecedent; as a disable condition it would race the clear's own edge.
     a_disp_stable: assert property (@(posedge clk) disable iff (rst)
-        disp_valid && !disp_ready && !ctl_clear |=> disp_valid && $stable(disp_tag));
+        disp_valid && !disp_ready && !ctl_clear |=> disp_valid && $stable({disp_tag, disp_class}));
     a_creq_stable: assert property (@(posedge clk) disable iff (rst)
         creq_valid && !creq_ready && !ctl_clear |=> creq_valid && $stable({creq_tag, creq_sqid, creq_cid,
         creq_status, creq_dw0, creq_deferred, creq_fw}));
@@ -190,21 +227,26 @@ module rnv_tracker_checker (
     a_rej_stable: assert property (@(posedge clk) disable iff (rst)
         rej_valid && !rej_ready && !ctl_clear |=> rej_valid && $stable({rej_tag, rej_status}));
     a_ttw_stable: assert property (@(posedge clk) disable iff (rst)
-        ttw_valid && !ttw_ready && !ctl_clear |=> ttw_valid && $stable({ttw_tag, ttw_len, ttw_slot, ttw_slot_valid}));
+        ttw_valid && !ttw_ready && !ctl_clear |=> ttw_valid
+        && $stable({ttw_tag, ttw_len, ttw_slot, ttw_slot_valid, ttw_write}));
     a_ttr_stable: assert property (@(posedge clk) disable iff (rst)
         ttr_req_valid && !ttr_req_ready && !ctl_clear |=> ttr_req_valid && $stable(ttr_req_tag));
     a_prp_cmd_stable: assert property (@(posedge clk) disable iff (rst)
-        prp_cmd_req_valid && !prp_cmd_req_ready && !ctl_clear |=> prp_cmd_req_valid && $stable(prp_cmd_req_addr));
+        prp_cmd_req_valid && !prp_cmd_req_ready && !ctl_clear |=> prp_cmd_req_valid
+        && $stable({prp_cmd_req_addr, prp_cmd_req_write, prp_cmd_req_lane, prp_cmd_req_wdata}));
     a_fw_cmd_stable: assert property (@(posedge clk) disable iff (rst)
         fw_cmd_req_valid && !fw_cmd_req_ready && !ctl_clear |=> fw_cmd_req_valid && $stable(fw_cmd_req_addr));
 
-    // Responses answer an outstanding request
+    // Responses answer an outstanding request. A client sends its next request only
+    // after the answer, except that one answer may still be owed across a clear.
     a_prp_rsp_due: assert property (@(posedge clk) disable iff (rst)
-        prp_cmd_rsp_valid |-> prp_rsp_due);
+        prp_cmd_rsp_valid |-> prp_rsp_due > 0);
     a_fw_rsp_due: assert property (@(posedge clk) disable iff (rst)
-        fw_cmd_rsp_valid |-> fw_rsp_due);
+        fw_cmd_rsp_valid |-> fw_rsp_due > 0);
     a_ttr_rsp_due: assert property (@(posedge clk) disable iff (rst)
-        ttr_rsp_valid |-> ttr_rsp_due);
+        ttr_rsp_valid |-> ttr_rsp_due > 0);
+    a_rsp_owed_bound: assert property (@(posedge clk) disable iff (rst)
+        prp_rsp_due <= 2 && fw_rsp_due <= 2 && ttr_rsp_due <= 2);
 
     // Reservations cover every entry
     a_rsv_limit: assert property (@(posedge clk) disable iff (rst)
@@ -271,6 +313,121 @@ module rnv_tracker_checker (
     a_table_collide: assert property (@(posedge clk) disable iff (rst)
         tt_rd_en && tt_wr_en |-> tt_rd_addr != tt_wr_addr);
 
+    // Entries covered by a consume, in fetch order
+    int unsigned    kept_q [$];
+    reg [NUM_TAGS-1:0] covered;
+    integer         listed_out;
+    integer         free_tags;
+
+    wire [NUM_TAGS-1:0] state_any = state_low | state_high;
+    wire                waiting_any = |state_any;
+    wire                disp_take = disp_valid && disp_ready;
+    wire                disp_listed = disp_class != `RNV_CLASS_PLAIN;
+
+    always @(*) begin
+        free_tags = NUM_TAGS - busy_pop - held_rsv;
+    end
+
+    always @(posedge clk) begin
+        reg [NUM_TAGS-1:0] covered_next;
+        if (rst || ctl_clear) begin
+            kept_q.delete();
+            covered    <= {NUM_TAGS{1'b0}};
+            listed_out <= 0;
+        end else begin
+            covered_next = covered;
+            if (cons_done_valid) begin
+                for (int k = 0; k < int'(cons_done_count); k++) begin
+                    if (kept_q.size() != 0) begin
+                        covered_next[kept_q.pop_front()] = 1'b1;
+                    end
+                end
+            end
+            if (second_beat && !fbeat_drop) begin
+                kept_q.push_back(entry_tag);
+            end
+            if (tag_free_valid) begin
+                covered_next[tag_free_tag] = 1'b0;
+            end
+            covered    <= covered_next;
+            listed_out <= listed_out + ((disp_take && disp_listed) ? 1 : 0) - (prp_list_done ? 1 : 0);
+        end
+    end
+
+    // A consume covers only entries already kept
+    a_consume_covers: assert property (@(posedge clk) disable iff (rst || ctl_clear)
+        cons_done_valid |-> int'(cons_done_count) <= kept_q.size());
+
+    // Nothing is dispatched or offered to firmware before its consume
+    a_state_covered: assert property (@(posedge clk) disable iff (rst)
+        (state_any & ~covered) == {NUM_TAGS{1'b0}});
+    a_pend_covered: assert property (@(posedge clk) disable iff (rst)
+        (pend_vec & ~covered) == {NUM_TAGS{1'b0}});
+    a_disp_covered: assert property (@(posedge clk) disable iff (rst)
+        disp_valid |-> covered[disp_tag]);
+    a_mbx_covered: assert property (@(posedge clk) disable iff (rst)
+        mbx_valid |-> covered[mbx_tag]);
+
+    // One place per tag: dispatch state, disp register, mailbox
+    a_state_busy: assert property (@(posedge clk) disable iff (rst)
+        (state_any & ~busy_vec) == {NUM_TAGS{1'b0}});
+    a_state_not_pending: assert property (@(posedge clk) disable iff (rst)
+        (state_any & pend_vec) == {NUM_TAGS{1'b0}});
+    a_state_set_fresh: assert property (@(posedge clk) disable iff (rst)
+        state_set |-> !state_any[state_set_tag] && !pend_vec[state_set_tag]
+        && !(disp_valid && disp_tag == state_set_tag) && !(mbx_valid && mbx_tag == state_set_tag));
+    a_disp_not_waiting: assert property (@(posedge clk) disable iff (rst)
+        disp_valid |-> !state_any[disp_tag] && !pend_vec[disp_tag]);
+    a_mbx_not_waiting: assert property (@(posedge clk) disable iff (rst)
+        mbx_valid |-> !state_any[mbx_tag]);
+    a_free_not_waiting: assert property (@(posedge clk) disable iff (rst)
+        tag_free_valid |-> !state_any[tag_free_tag] && !(disp_valid && disp_tag == tag_free_tag));
+
+    // The pick loads an empty register, never while stopped, within the list resources
+    a_class_range: assert property (@(posedge clk) disable iff (rst)
+        disp_valid |-> disp_class != 2'd3);
+    a_pick_empty: assert property (@(posedge clk) disable iff (rst)
+        pick_load |-> !disp_valid && !ctl_stop && state_any[pick_tag]);
+    a_pick_credit: assert property (@(posedge clk) disable iff (rst)
+        pick_load && pick_class != `RNV_CLASS_PLAIN |-> list_credit && listed_out == 0);
+    a_pick_slot: assert property (@(posedge clk) disable iff (rst)
+        pick_load && pick_class == `RNV_CLASS_LONG |-> prp_slot_free);
+    a_disp_new_long: assert property (@(posedge clk) disable iff (rst)
+        disp_valid && !$past(disp_valid) && !$past(rst) && disp_class == `RNV_CLASS_LONG
+        |-> $past(prp_slot_free) && !$past(ctl_stop));
+
+    // At most one listed command out, by the credit
+    a_listed_one: assert property (@(posedge clk) disable iff (rst || ctl_clear)
+        disp_take && disp_listed |-> listed_out == 0);
+    a_list_done_owed: assert property (@(posedge clk) disable iff (rst || ctl_clear)
+        prp_list_done |-> listed_out == 1);
+    a_credit_matches: assert property (@(posedge clk) disable iff (rst)
+        list_credit == (listed_out == 0 && !(disp_valid && disp_listed)));
+
+    // I/O SQs get four tags fewer while media commands wait
+    a_io_within: assert property (@(posedge clk) disable iff (rst)
+        rsv_avail_io <= rsv_avail);
+    a_io_open: assert property (@(posedge clk) disable iff (rst)
+        !$past(rst) && !$past(waiting_any) |-> rsv_avail_io == rsv_avail);
+    a_io_reserve: assert property (@(posedge clk) disable iff (rst)
+        !$past(rst) && $past(waiting_any) |->
+        int'(rsv_avail_io) == ((free_tags - 4 < int'(rsv_avail)) ? ((free_tags > 4) ? free_tags - 4 : 0)
+                                                                 : int'(rsv_avail)));
+
+    // A lane write reads, merges and writes back with no other read between
+    a_lane_no_read: assert property (@(posedge clk) disable iff (rst)
+        lane_busy |-> !store_read);
+    a_lane_next_access: assert property (@(posedge clk) disable iff (rst)
+        lane_busy && store_ce && !fbeat_valid |-> lane_wb && store_we && store_addr == prp_hold_addr);
+    a_lane_fetch_apart: assert property (@(posedge clk) disable iff (rst)
+        fbeat_valid && lane_busy |-> store_addr != prp_hold_addr);
+    a_lane_wb_owned: assert property (@(posedge clk) disable iff (rst)
+        store_we && !fbeat_valid |-> lane_wb && prp_hold_write && !wb_seen);
+    a_lane_rsp_after_wb: assert property (@(posedge clk) disable iff (rst)
+        prp_cmd_rsp_valid && prp_write_due |-> wb_seen);
+    a_lane_wb_answered: assert property (@(posedge clk) disable iff (rst)
+        store_we && !fbeat_valid |=> prp_cmd_rsp_valid);
+
     // Clear comes only while stopped
     a_clear_stopped: assert property (@(posedge clk) disable iff (rst)
         ctl_clear |-> ctl_stop);
@@ -296,5 +453,21 @@ bind rnv_tracker rnv_tracker_checker u_checker (
     .tt_rd_en         (tt_any),
     .tt_rd_addr       (tt_rd_addr),
     .tt_wr_en         (tt_wr_en),
-    .tt_wr_addr       (tt_wr_addr)
+    .tt_wr_addr       (tt_wr_addr),
+    .state_low        (u_pick.state_low_reg),
+    .state_high       (u_pick.state_high_reg),
+    .pick_load        (u_pick.load),
+    .pick_tag         (u_pick.cand_tag_reg),
+    .pick_class       (u_pick.cand_class),
+    .list_credit      (u_pick.list_credit_reg),
+    .state_set        (u_pick.set_valid),
+    .state_set_tag    (u_pick.set_tag),
+    .store_ce         (store_ce),
+    .store_we         (store_we),
+    .store_addr       (store_addr),
+    .store_read       (store_read),
+    .lane_busy        (lane_busy),
+    .lane_wb          (lane_wb_reg),
+    .prp_hold_write   (prp_hold_write_reg),
+    .prp_hold_addr    (prp_hold_addr_reg)
 );

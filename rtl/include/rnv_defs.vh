@@ -73,6 +73,16 @@
 `define RNV_CMD_CDW15    511:480
 `define RNV_CMD_NLB      399:384
 
+// Media dispatch classes (tracker and PRP walker)
+`define RNV_CLASS_W      2
+`define RNV_CLASS_PLAIN  2'd0
+`define RNV_CLASS_SHORT  2'd1
+`define RNV_CLASS_LONG   2'd2
+
+// PRP walker lane writes and media opcode bits
+`define RNV_LANE_W       2
+`define RNV_MEDIA_OPC_W  2
+
 // NVM opcodes routed to the media
 `define RNV_OPC_FLUSH    8'h00
 `define RNV_OPC_WRITE    8'h01

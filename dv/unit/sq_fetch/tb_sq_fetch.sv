@@ -19,6 +19,7 @@ module tb_sq_fetch;
     logic [               2:0] cfg_arb_burst;
     logic [            NQ-1:0] sq_ready;
     wire  [               2:0] rsv_avail;
+    wire  [               2:0] rsv_avail_io;
     logic                      rsv_valid;
     logic [               2:0] rsv_count;
     logic                      unrsv_valid;
@@ -62,6 +63,7 @@ module tb_sq_fetch;
         .cfg_arb_burst    (cfg_arb_burst),
         .sq_ready         (sq_ready),
         .rsv_avail        (rsv_avail),
+        .rsv_avail_io     (rsv_avail_io),
         .rsv_valid        (rsv_valid),
         .rsv_count        (rsv_count),
         .unrsv_valid      (unrsv_valid),
@@ -174,9 +176,13 @@ module tb_sq_fetch;
     int                ref_left;
     logic     [NQ-1:0] eligible_last;
     logic     [   2:0] rsv_avail_last;
+    logic     [   2:0] rsv_avail_io_last;
     bit                claim_valid_last;
 
     int                claims_seen;
+    int                io_claims_seen;
+    int                admin_cut_in;
+    bit                admin_reserve;
     int                bursts_seen;
     int                burst_commands;
     int                burst_commands_max;
@@ -382,7 +388,8 @@ module tb_sq_fetch;
                     end
                     room = (cfg_arb_burst == 3'd7) ? 4 : min2(1 << cfg_arb_burst, 4);
                 end
-                expected_count = min2(min2(int'(rsv_avail_last), 4), room);
+                expected_count = min2(min2(int'(expected_sq == 0 ? rsv_avail_last : rsv_avail_io_last), 4),
+                                      room);
                 check(claim_sqid == expected_sq && claim_count == expected_count, $sformatf(
                       "claim sq %0d count %0d, expected sq %0d count %0d",
                       claim_sqid,
@@ -391,6 +398,13 @@ module tb_sq_fetch;
                       expected_count
                       ));
                 check(rsv_valid && rsv_count == claim_count, "reservation with the claim");
+                if (claim_sqid != 0) begin
+                    io_claims_seen++;
+                    check(rsv_avail_io_last != 0, $sformatf(
+                          "claim on I/O SQ %0d while no tag is left for I/O SQs", claim_sqid));
+                end else if (rsv_avail_io_last == 0 && ref_open && ref_current != 0) begin
+                    admin_cut_in++;
+                end
                 if (!hold) begin
                     ref_pointer   = expected_sq;
                     ref_current   = expected_sq;
@@ -404,8 +418,9 @@ module tb_sq_fetch;
             end
             claim_valid_last = claim_valid;
         end
-        eligible_last  = sq_ready & {{(NQ - 1) {fetch_en_io}}, fetch_en_admin};
-        rsv_avail_last = rsv_avail;
+        eligible_last     = sq_ready & {{(NQ - 1) {fetch_en_io && (rsv_avail_io != 0)}}, fetch_en_admin};
+        rsv_avail_last    = rsv_avail;
+        rsv_avail_io_last = rsv_avail_io;
     end
 
     // Tracker: reservations and busy tags
@@ -416,6 +431,10 @@ module tb_sq_fetch;
 
     assign free_tags = pool_size - reserved - busy;
     assign rsv_avail = 3'(free_tags > 4 ? 4 : (free_tags < 0 ? 0 : free_tags));
+
+    // While media commands wait, four tags stay back for the admin SQ
+    assign rsv_avail_io = !admin_reserve ? rsv_avail
+                        : 3'(free_tags > 8 ? 4 : (free_tags < 4 ? 0 : free_tags - 4));
 
     always @(posedge clk) begin
         int reserved_next;
@@ -756,6 +775,58 @@ module tb_sq_fetch;
         clear_unit();
     endtask
 
+    // Admin SQ served while no tag is left for I/O SQs
+    task automatic admin_reserve_phase();
+        int io_before;
+        int guard;
+        bit untouched;
+        $display("phase admin_reserve: media commands wait, four tags kept for the admin SQ");
+        cfg_arb_burst <= 3'd7;
+        pool_size          = 4;
+        error_per_mille    = 0;
+        credit_cut_percent = 0;
+        admin_reserve      = 1;
+        make_rings(100, 1);
+        repeat (5) @(posedge clk);
+        io_before = io_claims_seen;
+        for (int q = 0; q < NQ; q++) begin
+            ring_tail[q] = (ring_fetch[q] + 20) % ring_size[q];
+        end
+        guard = 0;
+        while ((ring_fetch[0] != ring_tail[0] || !all_quiet()) && guard < 20000) begin
+            @(posedge clk);
+            guard++;
+        end
+        check(ring_fetch[0] == ring_tail[0], "admin_reserve: the admin SQ is fetched with no I/O tag");
+        untouched = 1;
+        for (int q = 1; q < NQ; q++) begin
+            untouched &= (ring_fetch[q] != ring_tail[q]);
+        end
+        check(untouched && io_claims_seen == io_before, $sformatf(
+              "admin_reserve: no I/O claim while rsv_avail_io is 0, saw %0d", io_claims_seen - io_before));
+
+        // Let the reserve come and go under an unlimited burst
+        pool_size <= 7;
+        guard     = 0;
+        while ((!rings_drained() || !all_quiet()) && guard < 60000) begin
+            @(posedge clk);
+            guard++;
+            if (guard % 97 == 0) begin
+                admin_reserve <= !admin_reserve;
+            end
+            if (guard % 151 == 0) begin
+                ring_tail[0] = (ring_tail[0] + 1 + $urandom % 3) % ring_size[0];
+            end
+        end
+        admin_reserve <= 0;
+        repeat (40) @(posedge clk);
+        check(rings_drained() && all_quiet(), "admin_reserve: every ring fetched once the reserve ends");
+        check(reserved == 0, "admin_reserve: no reservation left");
+        $display("phase admin_reserve: %0d I/O claims, %0d admin claims cut into an I/O burst, %0d passed so far",
+                 io_claims_seen - io_before, admin_cut_in, passed);
+        clear_unit();
+    endtask
+
     initial begin
         cfg_arb_burst      = 3'd7;
         pool_size          = 16;
@@ -772,6 +843,9 @@ module tb_sq_fetch;
         error_injected     = 0;
         zero_grants_forced = 0;
         zero_grants_seen   = 0;
+        io_claims_seen     = 0;
+        admin_cut_in       = 0;
+        admin_reserve      = 0;
         make_rings(0, 0);
         repeat (5) @(posedge clk);
         rst <= 1'b0;
@@ -812,6 +886,8 @@ module tb_sq_fetch;
         make_rings(0, 0);
         run_phase("after_reset", 4, 12, 0, 10, 0, 0, 2000);
         zero_grant_phase();
+        admin_reserve_phase();
+        check(admin_cut_in != 0, "an admin claim cut into an I/O burst while no I/O tag was left");
 
         $display("%0d claims, %0d bursts checked", claims_seen, bursts_seen);
         $display("%0d passed, %0d failed", passed, failed);

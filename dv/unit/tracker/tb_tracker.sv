@@ -7,6 +7,8 @@ class tracker_entry;
     bit [15:0]   cid;
     bit [511:0]  data;
     bit          media;
+    int          cls;
+    int          pages;
     bit          drop;
     bit          err;
     int          pulses_due;
@@ -21,15 +23,34 @@ class tracker_entry;
     longint      fence_total;
     longint      accept_edge;
     longint      fence_edge;
+    longint      release_edge;
     int          waited;
+endclass
+
+// One dispatch seen on the port, waiting for the walker model
+class dispatch_item;
+    int     tag;
+    int     cls;
+    int     released;
+    longint taken;
+endclass
+
+// A length and offset corner for the classification
+class corner_item;
+    bit [7:0]  opcode;
+    bit [15:0] nlb;
+    bit [11:0] offset;
 endclass
 
 module tb_tracker;
 
     localparam NUM_TAGS   = `RNV_NUM_TAGS;
     localparam TAG_W      = `RNV_TAG_W;
-    localparam MAX_EDGES  = 400000;
+    localparam MAX_EDGES  = 900000;
     localparam XFER_ERR   = `RNV_ST_DATA_XFER_ERR;
+    localparam PLAIN      = 0;
+    localparam SHORT      = 1;
+    localparam LONG       = 2;
 
     // Clock and reset
     reg clk = 1'b0;
@@ -39,6 +60,7 @@ module tb_tracker;
     // Unit inputs
     reg                         ctl_clear;
     reg                         ctl_stop;
+    reg  [3:0]                  cfg_lbads;
     reg                         rsv_valid;
     reg  [2:0]                  rsv_count;
     reg                         unrsv_valid;
@@ -51,13 +73,19 @@ module tb_tracker;
     reg                         cons_done_valid;
     reg  [2:0]                  cons_done_count;
     reg                         disp_ready;
+    reg                         prp_slot_free;
+    reg                         prp_list_done;
     reg                         prp_cmd_req_valid;
     reg  [TAG_W:0]              prp_cmd_req_addr;
+    reg                         prp_cmd_req_write;
+    reg  [1:0]                  prp_cmd_req_lane;
+    reg  [63:0]                 prp_cmd_req_wdata;
     reg                         ttw_valid;
     reg  [TAG_W-1:0]            ttw_tag;
     reg  [`RNV_LEN_W-1:0]       ttw_len;
     reg  [`RNV_SLOT_W-1:0]      ttw_slot;
     reg                         ttw_slot_valid;
+    reg                         ttw_write;
     reg                         ttr_req_valid;
     reg  [TAG_W-1:0]            ttr_req_tag;
     reg                         rej_valid;
@@ -88,8 +116,10 @@ module tb_tracker;
 
     // Unit outputs
     wire [2:0]                  rsv_avail;
+    wire [2:0]                  rsv_avail_io;
     wire                        disp_valid;
     wire [TAG_W-1:0]            disp_tag;
+    wire [`RNV_CLASS_W-1:0]     disp_class;
     wire                        prp_cmd_req_ready;
     wire                        prp_cmd_rsp_valid;
     wire [`RNV_DATA_W-1:0]      prp_cmd_rsp_data;
@@ -99,6 +129,7 @@ module tb_tracker;
     wire [`RNV_LEN_W-1:0]       ttr_rsp_len;
     wire [`RNV_SLOT_W-1:0]      ttr_rsp_slot;
     wire                        ttr_rsp_slot_valid;
+    wire                        ttr_rsp_write;
     wire                        rej_ready;
     wire                        mbx_valid;
     wire [TAG_W-1:0]            mbx_tag;
@@ -123,7 +154,9 @@ module tb_tracker;
         .rst                (rst),
         .ctl_clear          (ctl_clear),
         .ctl_stop           (ctl_stop),
+        .cfg_lbads          (cfg_lbads),
         .rsv_avail          (rsv_avail),
+        .rsv_avail_io       (rsv_avail_io),
         .rsv_valid          (rsv_valid),
         .rsv_count          (rsv_count),
         .unrsv_valid        (unrsv_valid),
@@ -138,9 +171,15 @@ module tb_tracker;
         .disp_valid         (disp_valid),
         .disp_ready         (disp_ready),
         .disp_tag           (disp_tag),
+        .disp_class         (disp_class),
+        .prp_slot_free      (prp_slot_free),
+        .prp_list_done      (prp_list_done),
         .prp_cmd_req_valid  (prp_cmd_req_valid),
         .prp_cmd_req_ready  (prp_cmd_req_ready),
         .prp_cmd_req_addr   (prp_cmd_req_addr),
+        .prp_cmd_req_write  (prp_cmd_req_write),
+        .prp_cmd_req_lane   (prp_cmd_req_lane),
+        .prp_cmd_req_wdata  (prp_cmd_req_wdata),
         .prp_cmd_rsp_valid  (prp_cmd_rsp_valid),
         .prp_cmd_rsp_data   (prp_cmd_rsp_data),
         .ttw_valid          (ttw_valid),
@@ -149,6 +188,7 @@ module tb_tracker;
         .ttw_len            (ttw_len),
         .ttw_slot           (ttw_slot),
         .ttw_slot_valid     (ttw_slot_valid),
+        .ttw_write          (ttw_write),
         .ttr_req_valid      (ttr_req_valid),
         .ttr_req_ready      (ttr_req_ready),
         .ttr_req_tag        (ttr_req_tag),
@@ -156,6 +196,7 @@ module tb_tracker;
         .ttr_rsp_len        (ttr_rsp_len),
         .ttr_rsp_slot       (ttr_rsp_slot),
         .ttr_rsp_slot_valid (ttr_rsp_slot_valid),
+        .ttr_rsp_write      (ttr_rsp_write),
         .rej_valid          (rej_valid),
         .rej_ready          (rej_ready),
         .rej_tag            (rej_tag),
@@ -208,8 +249,10 @@ module tb_tracker;
     tracker_entry media_work [$];
     tracker_entry done_wait [$];
     tracker_entry post_wait [$];
+    dispatch_item plain_q [$];
+    dispatch_item list_q [$];
+    corner_item   corner_q [$];
     int           post_due [$];
-    int           prp_work [$];
     int           read_count [$];
     int           read_sqid [$];
     int           cons_count [$];
@@ -246,20 +289,45 @@ module tb_tracker;
     int     dq_stall_cycles;
     int     last_served;
     int     served_log [$];
+    int     list_out;
+    int     class_seen [3];
+    int     lane_writes;
+    int     hammer_reads;
+    int     io_checks;
+    int     waiting_run;
+    int     empty_run;
+    int     peak_waiting;
+    int     listed_in_hold;
+    int     long_in_slot_low;
+    int     plain_in_hold;
+    int     mbx_done_total;
+    int     handshake_pending;
+    int     listed_taken;
+    int     long_taken;
+    int     disp_budget;
+    int     disp_log [$];
 
     // Process activity, for quiescing
     bit reserve_busy;
-    bit prp_busy;
+    bit plain_busy;
+    bit list_busy;
     bit done_busy;
     bit fw_busy;
     bit post_busy;
     bit toggle_run;
     bit toggle_busy;
 
+    // Port owners among the model processes
+    bit store_lock;
+    bit table_lock;
+    bit rej_lock;
+    bit fw_lock;
+
     // Traffic knobs
     bit fetch_run;
     bit prp_run;
     bit fw_run;
+    bit hammer_run;
     int entries_left;
     int drop_pct;
     int reject_pct;
@@ -270,6 +338,11 @@ module tb_tracker;
     int ack_latency_max;
     int writes_max;
     int background_pct;
+    int slot_mode;
+    bit list_hold;
+    int lane_extra_pct;
+    bit admin_fill;
+    bit plain_sizes;
 
     // Count one check
     task automatic check(input bit ok, input string what);
@@ -285,19 +358,70 @@ module tb_tracker;
         return ($urandom_range(0, 99) < pct);
     endfunction
 
+    // Reference classification: size, then pages spanned from the PRP1 offset
+    function automatic int model_pages(input bit [511:0] data, input int lbads);
+        longint size;
+        longint offset;
+        size   = (longint'(data[399:384]) + 1) << lbads;
+        offset = longint'(data[203:192]);
+        return int'((offset + size + 4095) / 4096);
+    endfunction
+
+    function automatic int model_class(input bit [5:0] sqid, input bit [511:0] data, input int lbads);
+        longint size;
+        int pages;
+        if (sqid == 0 || !(data[7:0] == 8'h01 || data[7:0] == 8'h02)) begin
+            return PLAIN;
+        end
+        size = (longint'(data[399:384]) + 1) << lbads;
+        if (size > 131072) begin
+            return PLAIN;
+        end
+        pages = model_pages(data, lbads);
+        if (pages <= 2) begin
+            return PLAIN;
+        end
+        return (pages <= 4) ? SHORT : LONG;
+    endfunction
+
+    // Pick a block count that lands in each class often
+    function automatic int pick_blocks(input int lbads);
+        int span;
+        case (plain_sizes ? 0 : $urandom_range(0, 9))
+            0, 1, 2, 3: span = 8192;
+            4, 5, 6:    span = 20480;
+            7, 8:       span = 131072;
+            default:    return $urandom_range(1, 65536);
+        endcase
+        span = span >> lbads;
+        return $urandom_range(1, (span < 1) ? 1 : span);
+    endfunction
+
     // Make a new command with a unique CID
     function automatic tracker_entry make_entry(input bit [5:0] sqid);
         tracker_entry en = new();
+        corner_item corner;
         bit [7:0] opcode;
         for (int w = 0; w < 16; w++) begin
             en.data[w*32+:32] = $urandom();
         end
-        if (sqid != 0 && chance(media_pct)) begin
-            opcode = $urandom_range(0, 2);
+        if (corner_q.size() != 0) begin
+            corner = corner_q.pop_front();
+            opcode = corner.opcode;
+            en.data[399:384] = corner.nlb;
+            en.data[203:192] = corner.offset;
         end else begin
-            opcode = 8'h03 + $urandom_range(0, 8'hfb);
-            if (chance(30)) begin
+            if (sqid != 0 && chance(media_pct)) begin
                 opcode = $urandom_range(0, 2);
+            end else begin
+                opcode = 8'h03 + $urandom_range(0, 8'hfb);
+                if (chance(30)) begin
+                    opcode = $urandom_range(0, 2);
+                end
+            end
+            if (opcode == 8'h01 || opcode == 8'h02) begin
+                en.data[399:384] = 16'(pick_blocks(cfg_lbads) - 1);
+                en.data[203:192] = plain_sizes ? 12'd0 : chance(75) ? {10'($urandom()), 2'b00} : 12'($urandom());
             end
         end
         en.sqid         = sqid;
@@ -306,9 +430,12 @@ module tb_tracker;
         en.data[7:0]    = opcode;
         en.data[31:16]  = en.cid;
         en.media        = (sqid != 0) && (opcode <= 8'h02);
+        en.cls          = model_class(sqid, en.data, cfg_lbads);
+        en.pages        = model_pages(en.data, cfg_lbads);
         en.drop         = chance(drop_pct);
         en.seq          = -1;
         en.fence_edge   = -1;
+        en.release_edge = -1;
         return en;
     endfunction
 
@@ -323,7 +450,8 @@ module tb_tracker;
         done_wait.delete();
         post_wait.delete();
         post_due.delete();
-        prp_work.delete();
+        plain_q.delete();
+        list_q.delete();
         read_count.delete();
         read_sqid.delete();
         cons_count.delete();
@@ -337,6 +465,12 @@ module tb_tracker;
         reads_open   = 0;
         model_busy   = 0;
         model_held   = 0;
+        list_out     = 0;
+        handshake_pending = 0;
+        store_lock   = 1'b0;
+        table_lock   = 1'b0;
+        rej_lock     = 1'b0;
+        fw_lock      = 1'b0;
     endtask
 
     task automatic idle_inputs();
@@ -354,13 +488,19 @@ module tb_tracker;
         cons_done_valid   <= 1'b0;
         cons_done_count   <= 3'd0;
         disp_ready        <= 1'b0;
+        prp_slot_free     <= 1'b1;
+        prp_list_done     <= 1'b0;
         prp_cmd_req_valid <= 1'b0;
         prp_cmd_req_addr  <= '0;
+        prp_cmd_req_write <= 1'b0;
+        prp_cmd_req_lane  <= '0;
+        prp_cmd_req_wdata <= '0;
         ttw_valid         <= 1'b0;
         ttw_tag           <= '0;
         ttw_len           <= '0;
         ttw_slot          <= '0;
         ttw_slot_valid    <= 1'b0;
+        ttw_write         <= 1'b0;
         ttr_req_valid     <= 1'b0;
         ttr_req_tag       <= '0;
         rej_valid         <= 1'b0;
@@ -389,21 +529,24 @@ module tb_tracker;
         tag_free_tag      <= '0;
     endtask
 
-    // Fetch: reserve, claim, return unused reservations
+    // Fetch: reserve, claim, return unused reservations. I/O SQs use their own count.
     task automatic reserve_loop();
         int n;
         int r;
         int g;
+        int avail;
         bit [5:0] sqid;
         forever begin
             @(posedge clk);
-            if (fetch_run && entries_left > 0 && reads_open < 4 && rsv_avail != 0) begin
+            if (fetch_run && entries_left > 0 && reads_open < 4 && rsv_avail != 0
+                && (rsv_avail_io != 0 || admin_fill)) begin
                 n = $urandom_range(1, 4);
                 if (n > entries_left) begin
                     n = entries_left;
                 end
-                r = (n < rsv_avail) ? n : rsv_avail;
-                sqid = chance(admin_pct) ? 6'd0 : 6'($urandom_range(1, 8));
+                sqid = (chance(admin_pct) || rsv_avail_io == 0) ? 6'd0 : 6'($urandom_range(1, 8));
+                avail = (sqid == 0) ? rsv_avail : rsv_avail_io;
+                r = (n < avail) ? n : avail;
                 reserve_busy = 1'b1;
                 rsv_valid <= 1'b1;
                 rsv_count <= 3'(r);
@@ -492,6 +635,13 @@ module tb_tracker;
                 void'(cons_due.pop_front());
                 cons_done_valid <= 1'b1;
                 cons_done_count <= 3'(cons_count[0]);
+                for (int k = 0; k < cons_count[0]; k++) begin
+                    foreach (media_wait[i]) begin
+                        if (media_wait[i].seq == released_seq + k) begin
+                            media_wait[i].release_edge = edge_count;
+                        end
+                    end
+                end
                 released_seq += cons_count.pop_front();
             end else begin
                 cons_done_valid <= 1'b0;
@@ -499,125 +649,273 @@ module tb_tracker;
         end
     endtask
 
-    // Read one command store word for the PRP walker
-    task automatic prp_store_read(input int tag, input bit half, output bit [255:0] word);
+    // Take a model port, one process at a time
+    task automatic take_store();
+        while (store_lock) @(posedge clk);
+        store_lock = 1'b1;
+    endtask
+
+    task automatic take_table();
+        while (table_lock) @(posedge clk);
+        table_lock = 1'b1;
+    endtask
+
+    task automatic take_rej();
+        while (rej_lock) @(posedge clk);
+        rej_lock = 1'b1;
+    endtask
+
+    task automatic take_fw();
+        while (fw_lock) @(posedge clk);
+        fw_lock = 1'b1;
+    endtask
+
+    // Read or write one command store word for the PRP walker
+    task automatic prp_store_access(input int tag, input bit half, input bit write, input int lane,
+                                    input bit [63:0] wdata, output bit [255:0] word);
         int guard;
+        take_store();
         prp_cmd_req_valid <= 1'b1;
         prp_cmd_req_addr  <= {7'(tag), half};
+        prp_cmd_req_write <= write;
+        prp_cmd_req_lane  <= 2'(lane);
+        prp_cmd_req_wdata <= wdata;
         @(posedge clk);
         while (!prp_cmd_req_ready) @(posedge clk);
         prp_cmd_req_valid <= 1'b0;
+        prp_cmd_req_write <= 1'b0;
         guard = 0;
         @(posedge clk);
-        while (!prp_cmd_rsp_valid && guard < 50) begin
+        while (!prp_cmd_rsp_valid && guard < 80) begin
             guard++;
             @(posedge clk);
         end
-        check(prp_cmd_rsp_valid, "PRP store read answered");
+        check(prp_cmd_rsp_valid, write ? "PRP lane write answered" : "PRP store read answered");
         word = prp_cmd_rsp_data;
+        store_lock = 1'b0;
     endtask
 
-    // PRP walker: read the command, write and read back the table, then reject or issue
-    task automatic prp_loop();
-        int tag;
-        tracker_entry en;
+    task automatic prp_store_read(input int tag, input bit half, output bit [255:0] word);
+        prp_store_access(tag, half, 1'b0, 0, 64'd0, word);
+    endtask
+
+    // Write one lane and keep the model word in step
+    task automatic lane_write(input int tag, input tracker_entry en, input bit half, input int lane,
+                              input bit [63:0] value);
+        bit [255:0] unused;
+        prp_store_access(tag, half, 1'b1, lane, value, unused);
+        en.data[half*256+lane*64+:64] = value;
+        lane_writes++;
+    endtask
+
+    // Walker: read the dispatched command and find it by CID
+    task automatic walker_identify(input dispatch_item item, output tracker_entry en);
         bit [255:0] word;
+        int found;
+        prp_store_read(item.tag, 1'b0, word);
+        found = -1;
+        foreach (media_wait[i]) begin
+            if (media_wait[i].cid == word[31:16]) begin
+                found = i;
+            end
+        end
+        check(found >= 0, $sformatf("dispatched tag %0d holds a media command waiting", item.tag));
+        en = null;
+        handshake_pending--;
+        if (found >= 0) begin
+            en = media_wait[found];
+            media_wait.delete(found);
+            check(word == en.data[255:0], "dispatched command, first half");
+            check(en.seq < item.released, "dispatch after its consume");
+            check(item.cls == en.cls, $sformatf("dispatch class %0d, model %0d (pages %0d, LBADS %0d)",
+                                                item.cls, en.cls, en.pages, cfg_lbads));
+            check(tag_map[item.tag] == null, "dispatched tag not already in use");
+            tag_map[item.tag] = en;
+            if (item.cls <= LONG) begin
+                class_seen[item.cls]++;
+            end
+        end
+    endtask
+
+    // Walker: read both words back against the model
+    task automatic walker_readback(input int tag, input tracker_entry en);
+        bit [255:0] word;
+        prp_store_read(tag, 1'b0, word);
+        check(word == en.data[255:0], "first half after lane writes");
+        prp_store_read(tag, 1'b1, word);
+        check(word == en.data[511:256], "second half after lane writes");
+    endtask
+
+    // Walker: write and read back the table, then reject or issue
+    task automatic walker_finish(input int tag, input tracker_entry en);
         bit [17:0] len;
         bit [2:0] slot;
         bit slot_valid;
+        bit write_flag;
         bit together;
         bit ttw_due;
         bit ttr_due;
         int guard;
-        forever begin
+        len        = $urandom();
+        slot       = $urandom();
+        slot_valid = $urandom();
+        write_flag = $urandom();
+        together   = chance(40);
+        take_table();
+        ttw_valid      <= 1'b1;
+        ttw_tag        <= 7'(tag);
+        ttw_len        <= len;
+        ttw_slot       <= slot;
+        ttw_slot_valid <= slot_valid;
+        ttw_write      <= write_flag;
+        if (together) begin
+            ttr_req_valid <= 1'b1;
+            ttr_req_tag   <= 7'(tag);
+        end
+        ttw_due = 1'b1;
+        ttr_due = together;
+        @(posedge clk);
+        while (ttw_due || ttr_due) begin
+            if (ttw_due && ttw_ready) begin
+                ttw_valid <= 1'b0;
+                ttw_due = 1'b0;
+            end
+            if (ttr_due && ttr_req_ready) begin
+                ttr_req_valid <= 1'b0;
+                ttr_due = 1'b0;
+            end
+            if (ttw_due || ttr_due) begin
+                @(posedge clk);
+            end
+        end
+        if (!together) begin
+            ttr_req_valid <= 1'b1;
+            ttr_req_tag   <= 7'(tag);
             @(posedge clk);
-            if (prp_work.size() != 0) begin
-                tag = prp_work.pop_front();
-                en  = tag_map[tag];
-                prp_busy = 1'b1;
-                prp_store_read(tag, 1'b0, word);
-                check(word == en.data[255:0], "dispatched command, first half");
-                prp_store_read(tag, 1'b1, word);
-                check(word == en.data[511:256], "dispatched command, second half");
-                len        = $urandom();
-                slot       = $urandom();
-                slot_valid = $urandom();
-                together   = chance(40);
+            while (!ttr_req_ready) @(posedge clk);
+            ttr_req_valid <= 1'b0;
+        end
+        guard = 0;
+        @(posedge clk);
+        while (!ttr_rsp_valid && guard < 50) begin
+            guard++;
+            @(posedge clk);
+        end
+        check(ttr_rsp_valid, "table read answered");
+        check(ttr_rsp_len == len && ttr_rsp_slot == slot && ttr_rsp_slot_valid == slot_valid,
+              "table read returns the PRP fields");
+        check(ttr_rsp_write == write_flag, "table read returns the Write flag");
+        table_lock = 1'b0;
+        if (chance(reject_pct)) begin
+            if (chance(error_pct)) begin
+                en.err = 1'b1;
+                en.pulses_due++;
+                h2m_pulse_q.push_back(tag);
+                while (en.pulses_due != 0) @(posedge clk);
+            end
+            en.src_status = 15'($urandom_range(1, 16'h7fff));
+            take_rej();
+            rej_valid  <= 1'b1;
+            rej_tag    <= 7'(tag);
+            rej_status <= en.src_status;
+            @(posedge clk);
+            while (!rej_ready) @(posedge clk);
+            rej_valid     <= 1'b0;
+            rej_lock      = 1'b0;
+            en.exp_fw     = 1'b0;
+            en.exp_dw0    = 32'd0;
+            en.source_set = 1'b1;
+            // A late table write meets the completion read of the same tag
+            if (chance(30)) begin
+                repeat ($urandom_range(0, 2)) @(posedge clk);
+                take_table();
                 ttw_valid      <= 1'b1;
                 ttw_tag        <= 7'(tag);
-                ttw_len        <= len;
-                ttw_slot       <= slot;
-                ttw_slot_valid <= slot_valid;
-                if (together) begin
-                    ttr_req_valid <= 1'b1;
-                    ttr_req_tag   <= 7'(tag);
-                end
-                ttw_due = 1'b1;
-                ttr_due = together;
+                ttw_len        <= $urandom();
+                ttw_slot       <= $urandom();
+                ttw_slot_valid <= $urandom();
+                ttw_write      <= $urandom();
                 @(posedge clk);
-                while (ttw_due || ttr_due) begin
-                    if (ttw_due && ttw_ready) begin
-                        ttw_valid <= 1'b0;
-                        ttw_due = 1'b0;
-                    end
-                    if (ttr_due && ttr_req_ready) begin
-                        ttr_req_valid <= 1'b0;
-                        ttr_due = 1'b0;
-                    end
-                    if (ttw_due || ttr_due) begin
-                        @(posedge clk);
-                    end
-                end
-                if (!together) begin
-                    ttr_req_valid <= 1'b1;
-                    ttr_req_tag   <= 7'(tag);
-                    @(posedge clk);
-                    while (!ttr_req_ready) @(posedge clk);
-                    ttr_req_valid <= 1'b0;
-                end
-                guard = 0;
-                @(posedge clk);
-                while (!ttr_rsp_valid && guard < 50) begin
-                    guard++;
-                    @(posedge clk);
-                end
-                check(ttr_rsp_valid, "table read answered");
-                check(ttr_rsp_len == len && ttr_rsp_slot == slot
-                      && ttr_rsp_slot_valid == slot_valid, "table read returns the PRP fields");
-                if (chance(reject_pct)) begin
-                    if (chance(error_pct)) begin
-                        en.err = 1'b1;
-                        en.pulses_due++;
-                        h2m_pulse_q.push_back(tag);
-                        while (en.pulses_due != 0) @(posedge clk);
-                    end
-                    en.src_status = 15'($urandom_range(1, 16'h7fff));
-                    rej_valid  <= 1'b1;
-                    rej_tag    <= 7'(tag);
-                    rej_status <= en.src_status;
-                    @(posedge clk);
-                    while (!rej_ready) @(posedge clk);
-                    rej_valid     <= 1'b0;
-                    en.exp_fw     = 1'b0;
-                    en.exp_dw0    = 32'd0;
-                    en.source_set = 1'b1;
-                    // A late table write meets the completion read of the same tag
-                    if (chance(30)) begin
-                        repeat ($urandom_range(0, 2)) @(posedge clk);
-                        ttw_valid      <= 1'b1;
-                        ttw_tag        <= 7'(tag);
-                        ttw_len        <= $urandom();
-                        ttw_slot       <= $urandom();
-                        ttw_slot_valid <= $urandom();
-                        @(posedge clk);
-                        while (!ttw_ready) @(posedge clk);
-                        ttw_valid <= 1'b0;
-                    end
-                end else begin
-                    media_work.push_back(en);
-                end
-                prp_busy = 1'b0;
+                while (!ttw_ready) @(posedge clk);
+                ttw_valid  <= 1'b0;
+                table_lock = 1'b0;
             end
+        end else begin
+            media_work.push_back(en);
+        end
+    endtask
+
+    // Walker: commands without a list
+    task automatic plain_loop();
+        dispatch_item item;
+        tracker_entry en;
+        bit [255:0] word;
+        forever begin
+            @(posedge clk);
+            if (plain_q.size() != 0) begin
+                item = plain_q.pop_front();
+                plain_busy = 1'b1;
+                walker_identify(item, en);
+                if (en != null) begin
+                    if (chance(lane_extra_pct)) begin
+                        lane_write(item.tag, en, 1'($urandom()), $urandom_range(0, 3), {$urandom(), $urandom()});
+                        walker_readback(item.tag, en);
+                    end else begin
+                        prp_store_read(item.tag, 1'b1, word);
+                        check(word == en.data[511:256], "dispatched command, second half");
+                    end
+                    walker_finish(item.tag, en);
+                end
+                plain_busy = 1'b0;
+            end
+        end
+    endtask
+
+    // Walker: one listed command at a time, short lists written into the store
+    task automatic list_loop();
+        dispatch_item item;
+        tracker_entry en;
+        forever begin
+            @(posedge clk);
+            if (list_q.size() != 0) begin
+                item = list_q.pop_front();
+                list_busy = 1'b1;
+                walker_identify(item, en);
+                if (en != null) begin
+                    // Read the list, or hold it as long as the phase asks
+                    repeat ($urandom_range(2, 40)) @(posedge clk);
+                    while (list_hold) @(posedge clk);
+                    if (item.cls == SHORT) begin
+                        lane_write(item.tag, en, 1'b1, 0, {$urandom(), $urandom()});
+                        lane_write(item.tag, en, 1'b0, 1, {$urandom(), $urandom()});
+                        if (en.pages == 4) begin
+                            lane_write(item.tag, en, 1'b0, 2, {$urandom(), $urandom()});
+                        end
+                    end
+                    if (chance(lane_extra_pct)) begin
+                        lane_write(item.tag, en, 1'($urandom()), $urandom_range(0, 3), {$urandom(), $urandom()});
+                    end
+                    walker_readback(item.tag, en);
+                    walker_finish(item.tag, en);
+                end
+                prp_list_done <= 1'b1;
+                list_out--;
+                @(posedge clk);
+                prp_list_done <= 1'b0;
+                list_busy = 1'b0;
+            end
+        end
+    endtask
+
+    // Walker: a pool slot comes and goes
+    task automatic slot_loop();
+        forever begin
+            @(posedge clk);
+            case (slot_mode)
+                0: prp_slot_free <= 1'b1;
+                1: if (chance(4)) prp_slot_free <= !prp_slot_free;
+                default: prp_slot_free <= 1'b0;
+            endcase
         end
     endtask
 
@@ -749,6 +1047,7 @@ module tb_tracker;
     // Read one command store word for firmware
     task automatic fw_store_read(input int tag, input bit half, output bit [255:0] word);
         int guard;
+        take_fw();
         fw_cmd_req_valid <= 1'b1;
         fw_cmd_req_addr  <= {7'(tag), half};
         @(posedge clk);
@@ -756,12 +1055,13 @@ module tb_tracker;
         fw_cmd_req_valid <= 1'b0;
         guard = 0;
         @(posedge clk);
-        while (!fw_cmd_rsp_valid && guard < 50) begin
+        while (!fw_cmd_rsp_valid && guard < 80) begin
             guard++;
             @(posedge clk);
         end
         check(fw_cmd_rsp_valid, "firmware store read answered");
         word = fw_cmd_rsp_data;
+        fw_lock = 1'b0;
     endtask
 
     // Firmware: take the mailbox, read the command, pop
@@ -820,6 +1120,31 @@ module tb_tracker;
         end
     endtask
 
+    // Firmware: reread commands it holds, to meet lane writes on the store
+    task automatic hammer_loop();
+        tracker_entry en;
+        int pick;
+        int tag;
+        bit half;
+        bit [255:0] word;
+        forever begin
+            @(posedge clk);
+            if (hammer_run && post_wait.size() != 0 && !fw_busy) begin
+                pick = $urandom_range(0, post_wait.size() - 1);
+                en   = post_wait[pick];
+                tag  = tag_of(en);
+                half = $urandom();
+                if (tag >= 0) begin
+                    fw_store_read(tag, half, word);
+                    if (tag_map[tag] == en) begin
+                        check(word == en.data[half*256+:256], "firmware reread beside lane writes");
+                        hammer_reads++;
+                    end
+                end
+            end
+        end
+    endtask
+
     // Firmware: post completions in random order
     task automatic post_loop();
         tracker_entry en;
@@ -852,12 +1177,12 @@ module tb_tracker;
         end
     endtask
 
-    // Completion engine: random ready, free the tag later
+    // Completion engine and walker input: random ready, free the tag later
     task automatic free_loop();
         forever begin
             @(posedge clk);
-            creq_ready     <= chance(ready_pct);
-            disp_ready     <= prp_run && chance(ready_pct);
+            creq_ready <= chance(ready_pct);
+            disp_ready <= prp_run && disp_budget != 0 && chance(ready_pct) && plain_q.size() < 3;
             if (free_due.size() != 0 && free_due[0] <= edge_count) begin
                 void'(free_due.pop_front());
                 tag_free_valid <= 1'b1;
@@ -873,10 +1198,16 @@ module tb_tracker;
     bit creq_shown;
     bit disp_shown;
     bit stop_last;
+    bit slot_last;
+    bit disp_ready_seen;
 
     always @(posedge clk) begin
         tracker_entry en;
+        dispatch_item item;
         int limit;
+        int free;
+        int waiting;
+        int expect_io;
         edge_count <= edge_count + 1;
         if (edge_count > MAX_EDGES) begin
             $fatal(1, "watchdog: no finish after %0d cycles", MAX_EDGES);
@@ -892,33 +1223,76 @@ module tb_tracker;
             if (fetch_run && entries_left != 0 && rsv_avail == 3'd0) begin
                 dq_stall_cycles <= dq_stall_cycles + 1;
             end
+            if (disp_ready) begin
+                disp_ready_seen <= 1'b1;
+            end
 
             // Busy count and reservations against the model
             check(busy_tags == 8'(model_busy), "busy tag count");
-            limit = NUM_TAGS - model_busy - model_held;
-            if (limit > 4) begin
-                limit = 4;
-            end
+            free  = NUM_TAGS - model_busy - model_held;
+            limit = (free > 4) ? 4 : free;
             check(rsv_avail <= limit, "reservations within free tags");
+            check(rsv_avail_io <= rsv_avail, "I/O reservations within all reservations");
             model_busy <= model_busy + (fbeat_valid && !fbeat_half)
                         - (fbeat_valid && fbeat_half && fbeat_drop) - tag_free_valid;
             model_held <= model_held + (rsv_valid ? rsv_count : 0)
                         - (unrsv_valid ? unrsv_count : 0) - (fbeat_valid && !fbeat_half);
 
-            // Dispatch in fetch order, only after the consume, never while stopped
+            // Admin tag reserve once the released media commands settle in their state
+            waiting = 0;
+            foreach (media_wait[i]) begin
+                if (media_wait[i].seq < released_seq) begin
+                    waiting++;
+                end
+            end
+            waiting -= handshake_pending;
+            if (waiting > peak_waiting) begin
+                peak_waiting <= waiting;
+            end
+            waiting_run <= (waiting >= 2 && !ctl_stop) ? waiting_run + 1 : 0;
+            empty_run   <= (waiting == 0 && !ctl_stop) ? empty_run + 1 : 0;
+            if (waiting_run >= 24) begin
+                expect_io = (free - 4 < int'(rsv_avail)) ? ((free > 4) ? free - 4 : 0) : int'(rsv_avail);
+                check(int'(rsv_avail_io) == expect_io, $sformatf(
+                      "I/O reservations %0d with media waiting, expected %0d", rsv_avail_io, expect_io));
+                io_checks++;
+            end
+            if (empty_run >= 24) begin
+                check(rsv_avail_io == rsv_avail, "I/O reservations equal all reservations with none waiting");
+                io_checks++;
+            end
+
+            // Dispatch only after a consume, never while stopped, lists within their credit
             if (disp_valid && !disp_shown) begin
                 check(!stop_last, "no dispatch starts while stopped");
-                check(media_wait.size() != 0, "dispatch has a media command waiting");
-                if (media_wait.size() != 0) begin
-                    check(media_wait[0].seq < released_seq, "dispatch after its consume");
+                check(disp_class <= 2'd2, "dispatch class in range");
+                if (disp_class == 2'(LONG)) begin
+                    check(slot_last, "a long list is loaded only while a pool slot is free");
                 end
             end
             disp_shown <= disp_valid && !disp_ready;
-            if (disp_valid && disp_ready && media_wait.size() != 0) begin
-                en = media_wait.pop_front();
-                check(tag_map[disp_tag] == null, "dispatched tag not already in use");
-                tag_map[disp_tag] = en;
-                prp_work.push_back(disp_tag);
+            if (disp_valid && disp_ready) begin
+                item = new();
+                item.tag      = disp_tag;
+                item.cls      = disp_class;
+                item.released = released_seq;
+                item.taken    = edge_count;
+                handshake_pending++;
+                disp_log.push_back(disp_tag);
+                if (disp_budget > 0) begin
+                    disp_budget--;
+                end
+                if (disp_class == 2'(LONG)) begin
+                    long_taken++;
+                end
+                if (disp_class == 2'(PLAIN)) begin
+                    plain_q.push_back(item);
+                end else begin
+                    check(list_out == 0, "at most one listed command in the walker");
+                    list_out++;
+                    listed_taken++;
+                    list_q.push_back(item);
+                end
             end
 
             // Fence reached for media dones
@@ -955,15 +1329,21 @@ module tb_tracker;
                     check(creq_deferred == (en.exp_fw && en.exp_deferred), "completion deferred flag");
                     en.completed = 1'b1;
                     completed_total++;
+                    if (en.exp_fw) begin
+                        mbx_done_total++;
+                    end
                     free_tag_q.push_back(creq_tag);
                     free_due.push_back(edge_count + $urandom_range(1, 12));
                 end
             end
         end else begin
-            disp_shown <= 1'b0;
-            creq_shown <= 1'b0;
+            disp_shown  <= 1'b0;
+            creq_shown  <= 1'b0;
+            waiting_run <= 0;
+            empty_run   <= 0;
         end
         stop_last <= ctl_stop;
+        slot_last <= prp_slot_free;
     end
 
     // Start every model process
@@ -972,16 +1352,23 @@ module tb_tracker;
             reserve_loop();
             beat_loop();
             cons_loop();
-            prp_loop();
+            plain_loop();
+            list_loop();
+            slot_loop();
             write_loop();
             media_loop();
             pulse_loop();
             done_loop();
             fw_loop();
+            hammer_loop();
             post_loop();
             free_loop();
         join_none
     endtask
+
+    function automatic bit walker_idle();
+        return !plain_busy && !list_busy && plain_q.size() == 0 && list_q.size() == 0 && list_out == 0;
+    endfunction
 
     // Wait until every fetched command has completed and its tag is free
     task automatic drain(input string phase);
@@ -989,15 +1376,16 @@ module tb_tracker;
         guard = 0;
         while ((entries_left != 0 || reads_open != 0 || read_count.size() != 0
                 || completed_total != expected_total || free_due.size() != 0
-                || cons_due.size() != 0) && guard < 100000) begin
+                || cons_due.size() != 0) && guard < 150000) begin
             @(posedge clk);
             guard++;
         end
         repeat (20) @(posedge clk);
         check(completed_total == expected_total, {phase, ": every command completed once"});
         check(busy_tags == 0, {phase, ": every tag free"});
-        check(rsv_avail == 3'd4, {phase, ": reservations back to four"});
+        check(rsv_avail == 3'd4 && rsv_avail_io == 3'd4, {phase, ": reservations back to four"});
         check(!disp_valid && !creq_valid && !mbx_valid, {phase, ": outputs idle"});
+        check(walker_idle(), {phase, ": walker idle, list credit back"});
         $display("[%0d] %s: %0d commands completed, %0d checks passed so far", edge_count, phase,
                  completed_total, passed);
     endtask
@@ -1019,6 +1407,12 @@ module tb_tracker;
         ack_latency_max = 40;
         writes_max      = 3;
         background_pct  = 5;
+        slot_mode       = 1;
+        list_hold       = 1'b0;
+        lane_extra_pct  = 20;
+        hammer_run      = 1'b1;
+        admin_fill      = 1'b1;
+        plain_sizes     = 1'b0;
     endtask
 
     task automatic reset_counts();
@@ -1034,6 +1428,83 @@ module tb_tracker;
         wr_ack_count    <= 8'd0;
     endtask
 
+    // Released media commands of one class that still wait after a grace time
+    function automatic int stale_waiting(input int cls, input int grace);
+        int n;
+        n = 0;
+        foreach (media_wait[i]) begin
+            if (media_wait[i].cls == cls && media_wait[i].release_edge >= 0
+                && media_wait[i].release_edge + grace < edge_count) begin
+                n++;
+            end
+        end
+        return n;
+    endfunction
+
+    // Requests accepted a few cycles before a clear, or with it, are answered once
+    task automatic clear_with_requests(input int delay);
+        bit [255:0] word_old;
+        bit [255:0] word_new;
+        bit [63:0] value;
+        bit prp_seen;
+        bit fw_seen;
+        bit ttr_seen;
+        int extra;
+        int lane;
+        lane  = $urandom_range(0, 3);
+        value = {$urandom(), $urandom()};
+        prp_store_read(9, 1'b0, word_old);
+        prp_cmd_req_valid <= 1'b1;
+        prp_cmd_req_addr  <= {7'd9, 1'b0};
+        prp_cmd_req_write <= 1'b1;
+        prp_cmd_req_lane  <= 2'(lane);
+        prp_cmd_req_wdata <= value;
+        fw_cmd_req_valid  <= 1'b1;
+        fw_cmd_req_addr   <= {7'd9, 1'b1};
+        ttr_req_valid     <= 1'b1;
+        ttr_req_tag       <= 7'd9;
+        ctl_clear         <= (delay == 0);
+        @(posedge clk);
+        check(prp_cmd_req_ready && fw_cmd_req_ready && ttr_req_ready, "requests taken around the clear");
+        prp_cmd_req_valid <= 1'b0;
+        prp_cmd_req_write <= 1'b0;
+        fw_cmd_req_valid  <= 1'b0;
+        ttr_req_valid     <= 1'b0;
+        ctl_clear         <= 1'b0;
+        prp_seen = 1'b0;
+        fw_seen  = 1'b0;
+        ttr_seen = 1'b0;
+        extra    = 0;
+        fork
+            begin
+                if (delay > 0) begin
+                    repeat (delay - 1) @(posedge clk);
+                    ctl_clear <= 1'b1;
+                    @(posedge clk);
+                    ctl_clear <= 1'b0;
+                end
+                clear_model();
+                completed_total = 0;
+                expected_total  = 0;
+            end
+            begin
+                repeat (40) begin
+                    @(posedge clk);
+                    extra += (prp_cmd_rsp_valid && prp_seen) + (fw_cmd_rsp_valid && fw_seen)
+                           + (ttr_rsp_valid && ttr_seen);
+                    prp_seen |= prp_cmd_rsp_valid;
+                    fw_seen  |= fw_cmd_rsp_valid;
+                    ttr_seen |= ttr_rsp_valid;
+                end
+            end
+        join
+        check(prp_seen && fw_seen && ttr_seen && extra == 0, $sformatf(
+              "lane write, firmware read and table read answered once, clear %0d cycles after them", delay));
+        prp_store_read(9, 1'b0, word_new);
+        word_old[lane*64+:64] = value;
+        check(word_new == word_old, $sformatf("a lane write %0d cycles before a clear is in the store", delay));
+    endtask
+
     // Quiesce, then clear the unit
     task automatic controller_clear();
         int guard;
@@ -1042,11 +1513,12 @@ module tb_tracker;
         while (reserve_busy || toggle_busy || reads_open != 0 || read_count.size() != 0
                || cons_due.size() != 0) @(posedge clk);
         ctl_stop <= 1'b1;
-        prp_run   = 1'b0;
-        fw_run    = 1'b0;
-        guard     = 0;
-        while ((prp_busy || done_busy || fw_busy || post_busy || media_work.size() != 0
-                || prp_work.size() != 0 || done_wait.size() != 0 || write_tag_q.size() != 0
+        prp_run    = 1'b0;
+        fw_run     = 1'b0;
+        hammer_run = 1'b0;
+        guard      = 0;
+        while ((!walker_idle() || done_busy || fw_busy || post_busy || media_work.size() != 0
+                || done_wait.size() != 0 || write_tag_q.size() != 0
                 || ack_due_q.size() != 0 || free_due.size() != 0 || creq_valid
                 || fwpost_valid || rej_valid || ttw_valid || ttr_req_valid) && guard < 5000) begin
             @(posedge clk);
@@ -1054,45 +1526,94 @@ module tb_tracker;
         end
         repeat (40) @(posedge clk);
         while (free_due.size() != 0) @(posedge clk);
-        $display("[%0d] clear with %0d tags busy", edge_count, busy_tags);
+        $display("[%0d] clear with %0d tags busy, requests in flight", edge_count, busy_tags);
         check(busy_tags != 0, "clear happens with commands in flight");
-        ctl_clear <= 1'b1;
+        for (int delay = 0; delay <= 5; delay++) begin
+            clear_with_requests(delay);
+        end
         @(posedge clk);
-        ctl_clear <= 1'b0;
-        clear_model();
-        completed_total = 0;
-        expected_total  = 0;
-        @(posedge clk);
-        check(busy_tags == 0 && rsv_avail == 3'd4, "clear frees tags and reservations");
+        check(busy_tags == 0 && rsv_avail == 3'd4 && rsv_avail_io == 3'd4, "clear frees tags and reservations");
         check(!disp_valid && !creq_valid && !mbx_valid, "clear drops every request");
         ctl_stop <= 1'b0;
     endtask
 
+    // Length and offset corners around every class boundary, for each LBADS
+    task automatic classify_corners(input int lbads);
+        int offsets [8] = '{0, 4, 512, 2044, 2048, 3584, 4092, 4095};
+        int bounds [7] = '{4096, 8192, 12288, 16384, 20480, 131072, 135168};
+        bit [7:0] opcodes [4] = '{8'h02, 8'h01, 8'h00, 8'h05};
+        corner_item c;
+        longint blocks;
+        longint base;
+        cfg_lbads <= 4'(lbads);
+        @(posedge clk);
+        foreach (offsets[o]) begin
+            foreach (bounds[b]) begin
+                base = (longint'(bounds[b]) - offsets[o]) >> lbads;
+                for (longint d = -1; d <= 1; d++) begin
+                    blocks = base + d;
+                    if (blocks >= 1 && blocks <= 65536) begin
+                        c = new();
+                        c.opcode = opcodes[$urandom_range(0, 1)];
+                        c.nlb    = 16'(blocks - 1);
+                        c.offset = 12'(offsets[o]);
+                        corner_q.push_back(c);
+                    end
+                end
+            end
+            // The largest count, and a Flush or other opcode with a list-sized length
+            c = new();
+            c.opcode = opcodes[$urandom_range(0, 3)];
+            c.nlb    = 16'hffff;
+            c.offset = 12'(offsets[o]);
+            corner_q.push_back(c);
+            c = new();
+            c.opcode = opcodes[$urandom_range(2, 3)];
+            c.nlb    = 16'((16384 >> lbads) + 1);
+            c.offset = 12'(offsets[o]);
+            corner_q.push_back(c);
+        end
+    endtask
+
     // Main sequence
     initial begin
-        edge_count      = 0;
-        passed          = 0;
-        failed          = 0;
-        cid_next        = 1;
-        mbx_shown       = 0;
-        worst_latency   = 0;
-        fw_budget       = -1;
-        peak_busy       = 0;
+        edge_count        = 0;
+        passed            = 0;
+        failed            = 0;
+        cid_next          = 1;
+        mbx_shown         = 0;
+        worst_latency     = 0;
+        fw_budget         = -1;
+        peak_busy         = 0;
         fence_full_cycles = 0;
-        dq_stall_cycles = 0;
-        last_served     = 0;
-        fetch_run       = 1'b0;
-        prp_run         = 1'b0;
-        fw_run          = 1'b0;
-        entries_left    = 0;
-        reserve_busy    = 1'b0;
-        prp_busy        = 1'b0;
-        done_busy       = 1'b0;
-        fw_busy         = 1'b0;
-        post_busy       = 1'b0;
-        toggle_run      = 1'b0;
-        toggle_busy     = 1'b0;
-        rst             = 1'b1;
+        dq_stall_cycles   = 0;
+        last_served       = 0;
+        lane_writes       = 0;
+        hammer_reads      = 0;
+        io_checks         = 0;
+        waiting_run       = 0;
+        empty_run         = 0;
+        peak_waiting      = 0;
+        mbx_done_total    = 0;
+        listed_taken      = 0;
+        long_taken        = 0;
+        disp_budget       = -1;
+        class_seen        = '{0, 0, 0};
+        fetch_run         = 1'b0;
+        prp_run           = 1'b0;
+        fw_run            = 1'b0;
+        entries_left      = 0;
+        reserve_busy      = 1'b0;
+        plain_busy        = 1'b0;
+        list_busy         = 1'b0;
+        done_busy         = 1'b0;
+        fw_busy           = 1'b0;
+        post_busy         = 1'b0;
+        toggle_run        = 1'b0;
+        toggle_busy       = 1'b0;
+        disp_ready_seen   = 1'b0;
+        rst               = 1'b1;
+        cfg_lbads         = 4'd9;
         idle_inputs();
         clear_model();
         reset_counts();
@@ -1112,6 +1633,10 @@ module tb_tracker;
         ack_latency_max = 12;
         writes_max      = 1;
         background_pct  = 0;
+        slot_mode       = 0;
+        lane_extra_pct  = 0;
+        hammer_run      = 1'b0;
+        plain_sizes     = 1'b1;
         prp_run         = 1'b1;
         fw_run          = 1'b1;
         entries_left    = 1;
@@ -1120,10 +1645,35 @@ module tb_tracker;
         check(last_latency <= 4, $sformatf("fence to request latency %0d within 4 cycles", last_latency));
         $display("[%0d] fence to request latency %0d cycles", edge_count, last_latency);
 
+        // Every length and offset corner, classified against the model
+        random_knobs();
+        drop_pct   = 0;
+        admin_pct  = 10;
+        reject_pct = 50;
+        for (int lbads = 0; lbads < 16; lbads++) begin
+            if (lbads >= 9 && lbads <= 12 || lbads == 0 || lbads == 15) begin
+                class_seen = '{0, 0, 0};
+                classify_corners(lbads);
+                entries_left = corner_q.size();
+                $display("[%0d] classification corners, LBADS %0d, %0d commands", edge_count, lbads,
+                         entries_left);
+                drain($sformatf("corners at LBADS %0d", lbads));
+                check(corner_q.size() == 0, "every corner fetched");
+                $display("[%0d] LBADS %0d dispatched plain %0d, short %0d, long %0d", edge_count, lbads,
+                         class_seen[0], class_seen[1], class_seen[2]);
+                if (lbads >= 9 && lbads <= 12) begin
+                    check(class_seen[SHORT] != 0 && class_seen[LONG] != 0, "corners reach every class");
+                end
+            end
+        end
+        cfg_lbads <= 4'(9 + $urandom_range(0, 3));
+        @(posedge clk);
+
         // Random traffic with stops
         random_knobs();
+        class_seen   = '{0, 0, 0};
         entries_left = 6000;
-        $display("[%0d] random traffic, %0d commands", edge_count, entries_left);
+        $display("[%0d] random traffic, %0d commands, LBADS %0d", edge_count, entries_left, cfg_lbads);
         toggle_run = 1'b1;
         fork
             begin
@@ -1140,20 +1690,203 @@ module tb_tracker;
             end
         join_none
         drain("random traffic");
+        $display("[%0d] dispatched plain %0d, short %0d, long %0d; %0d lane writes, %0d firmware rereads",
+                 edge_count, class_seen[0], class_seen[1], class_seen[2], lane_writes, hammer_reads);
+        check(class_seen[PLAIN] != 0 && class_seen[SHORT] != 0 && class_seen[LONG] != 0,
+              "random traffic reaches every class");
         $display("[%0d] worst fence to request latency under load %0d cycles", edge_count, worst_latency);
 
         // Slow completion engine: fence FIFO and dispatch queue fill
         ready_pct       = 15;
+        lane_extra_pct  = 0;
+        hammer_run      = 1'b0;
         ack_latency_max = 120;
         entries_left    = 1500;
         $display("[%0d] backpressure, %0d commands", edge_count, entries_left);
         drain("backpressure");
 
+        // Mailbox commands leave while the walker takes nothing for a long time
+        begin : mailbox_bypass
+            int guard;
+            int mbx_before;
+            random_knobs();
+            drop_pct        = 0;
+            reject_pct      = 0;
+            media_pct       = 90;
+            admin_pct       = 0;
+            admin_fill      = 1'b0;
+            error_pct       = 0;
+            ready_pct       = 100;
+            prp_run         = 1'b0;
+            repeat (2) @(posedge clk);
+            disp_ready_seen = 1'b0;
+            entries_left    = 3000;
+            $display("[%0d] mailbox past media commands, walker stalled", edge_count);
+
+            // Fill the tags from I/O SQs until they are held off
+            guard = 0;
+            while ((media_wait.size() < NUM_TAGS - 4 || mbx_wait.size() != 0 || post_wait.size() != 0
+                    || free_due.size() != 0) && guard < 30000) begin
+                @(posedge clk);
+                guard++;
+            end
+            fetch_run = 1'b0;
+            while (reserve_busy) @(posedge clk);
+            entries_left = 0;
+            fetch_run    = 1'b1;
+            wait_fetch_idle();
+            check(media_wait.size() == NUM_TAGS - 4, $sformatf(
+                  "I/O SQs fill all but four tags with waiting media commands, %0d", media_wait.size()));
+            check(busy_tags == 8'(media_wait.size()), "only media commands hold tags");
+            check(rsv_avail_io == 3'd0 && rsv_avail == 3'd4,
+                  "I/O SQs are held off while four tags remain for the admin SQ");
+
+            // Admin commands then pass through the mailbox
+            admin_fill   = 1'b1;
+            mbx_before   = mbx_done_total;
+            entries_left = 60;
+            wait_fetch_idle();
+            guard = 0;
+            while ((mbx_wait.size() != 0 || post_wait.size() != 0 || fw_busy || post_busy
+                    || free_due.size() != 0) && guard < 60000) begin
+                @(posedge clk);
+                guard++;
+            end
+            repeat (20) @(posedge clk);
+            check(!disp_ready_seen, "the walker held disp_ready low the whole time");
+            check(mbx_done_total == mbx_before + 60, $sformatf(
+                  "admin commands find the kept tags, %0d of 60 completed", mbx_done_total - mbx_before));
+            check(mbx_wait.size() == 0 && post_wait.size() == 0,
+                  "every mailbox command completed while media commands wait");
+            check(media_wait.size() == NUM_TAGS - 4 && busy_tags == 8'(NUM_TAGS - 4),
+                  "the media commands still wait");
+            $display("[%0d] %0d admin commands completed past %0d waiting media commands, %0d tags busy",
+                     edge_count, mbx_done_total - mbx_before, media_wait.size(), busy_tags);
+            prp_run = 1'b1;
+            drain("mailbox past media");
+        end
+
+        // A listed command held in the walker: plain commands pass, lists wait for the credit
+        begin : list_credit
+            int guard;
+            random_knobs();
+            reject_pct     = 0;
+            drop_pct       = 0;
+            admin_pct      = 5;
+            media_pct      = 95;
+            slot_mode      = 0;
+            list_hold      = 1'b1;
+            entries_left   = 300;
+            plain_in_hold  = class_seen[PLAIN];
+            $display("[%0d] list credit: one listed command held, %0d commands", edge_count, entries_left);
+            guard = 0;
+            while (list_out == 0 && guard < 5000) begin
+                @(posedge clk);
+                guard++;
+            end
+            check(list_out == 1, "a listed command is held in the walker");
+            listed_in_hold = listed_taken;
+            wait_fetch_idle();
+            guard = 0;
+            while (stale_waiting(PLAIN, 0) != 0 && guard < 30000) begin
+                @(posedge clk);
+                guard++;
+            end
+            repeat (100) @(posedge clk);
+            check(list_out == 1 && list_busy, "the listed command is still held");
+            check(stale_waiting(PLAIN, 0) == 0, "plain commands pass the held list");
+            check(stale_waiting(SHORT, 0) + stale_waiting(LONG, 0) != 0, "lists wait for the credit");
+            check(listed_taken == listed_in_hold, "no list taken without the credit");
+            $display("[%0d] %0d plain commands passed, %0d lists wait for the credit", edge_count,
+                     class_seen[PLAIN] - plain_in_hold, stale_waiting(SHORT, 0) + stale_waiting(LONG, 0));
+            list_hold = 1'b0;
+            drain("list credit");
+        end
+
+        // No pool slot: long lists wait, short lists and plain commands pass
+        begin : slot_wait
+            int guard;
+            random_knobs();
+            reject_pct   = 0;
+            drop_pct     = 0;
+            admin_pct    = 5;
+            media_pct    = 95;
+            slot_mode    = 2;
+            entries_left = 300;
+            $display("[%0d] no pool slot, %0d commands", edge_count, entries_left);
+            long_in_slot_low = long_taken;
+            wait_fetch_idle();
+            guard = 0;
+            while ((stale_waiting(PLAIN, 0) != 0 || stale_waiting(SHORT, 0) != 0) && guard < 30000) begin
+                @(posedge clk);
+                guard++;
+            end
+            repeat (100) @(posedge clk);
+            check(long_taken == long_in_slot_low, "no long list while no slot is free");
+            check(stale_waiting(PLAIN, 0) == 0 && stale_waiting(SHORT, 0) == 0,
+                  "plain commands and short lists pass the long lists");
+            check(stale_waiting(LONG, 0) != 0, "long lists wait for a slot");
+            $display("[%0d] %0d long lists wait for a slot", edge_count, stale_waiting(LONG, 0));
+            slot_mode = 1;
+            drain("no pool slot");
+        end
+
+        // Dispatch round robin by tag: take part of a batch, refill the low tags, then check the order
+        begin : pick_rr
+            int guard;
+            int order [$];
+            int want;
+            bit in_order;
+            random_knobs();
+            drop_pct       = 0;
+            reject_pct     = 0;
+            admin_pct      = 0;
+            media_pct      = 100;
+            error_pct      = 0;
+            plain_sizes    = 1'b1;
+            disp_budget    = 0;
+            entries_left   = 40;
+            $display("[%0d] dispatch round robin", edge_count);
+            wait_fetch_idle();
+            disp_budget = 20;
+            guard = 0;
+            while ((disp_budget != 0 || completed_total != expected_total - 20 || free_due.size() != 0)
+                   && guard < 20000) begin
+                @(posedge clk);
+                guard++;
+            end
+            repeat (20) @(posedge clk);
+            check(busy_tags == 8'd20, $sformatf("part of the batch dispatched, %0d tags busy", busy_tags));
+            entries_left = 15;
+            wait_fetch_idle();
+            disp_log.delete();
+            disp_budget = -1;
+            drain("dispatch round robin");
+            order = disp_log;
+            in_order = (order.size() == 35);
+            for (int i = 0; i + 1 < order.size(); i++) begin
+                want = -1;
+                for (int j = i + 1; j < order.size(); j++) begin
+                    if (order[j] > order[i] && (want < 0 || order[j] < want)) want = order[j];
+                end
+                if (want < 0) begin
+                    for (int j = i + 1; j < order.size(); j++) begin
+                        if (want < 0 || order[j] < want) want = order[j];
+                    end
+                end
+                in_order &= (order[i + 1] == want);
+            end
+            check(in_order, "media commands dispatched round robin from the last pick");
+            $display("[%0d] dispatch order: %p", edge_count, order);
+        end
+
         // Round robin by tag: serve part of a batch, refill the low tags, then check the order
         $display("[%0d] mailbox round robin", edge_count);
+        random_knobs();
         admin_pct    = 100;
         drop_pct     = 0;
         fw_budget    = 0;
+        hammer_run   = 1'b0;
         entries_left = 40;
         wait_fetch_idle();
         fw_budget = 20;
@@ -1198,10 +1931,11 @@ module tb_tracker;
                 repeat (600) @(posedge clk);
                 $display("[%0d] controller clear under traffic", edge_count);
                 controller_clear();
-                prp_run   = 1'b1;
-                fw_run    = 1'b1;
+                prp_run      = 1'b1;
+                fw_run       = 1'b1;
+                hammer_run   = 1'b1;
                 entries_left = 200;
-                fetch_run = 1'b1;
+                fetch_run    = 1'b1;
             end
         join
         drain("after clear");
@@ -1214,7 +1948,8 @@ module tb_tracker;
         rst <= 1'b1;
         idle_inputs();
         reserve_busy = 1'b0;
-        prp_busy     = 1'b0;
+        plain_busy   = 1'b0;
+        list_busy    = 1'b0;
         done_busy    = 1'b0;
         fw_busy      = 1'b0;
         post_busy    = 1'b0;
@@ -1227,6 +1962,8 @@ module tb_tracker;
         ttr_req_tag       <= 7'd5;
         prp_cmd_req_valid <= 1'b1;
         prp_cmd_req_addr  <= 8'd9;
+        prp_cmd_req_write <= 1'b1;
+        prp_cmd_req_lane  <= 2'd3;
         fw_cmd_req_valid  <= 1'b1;
         fw_cmd_req_addr   <= 8'd10;
         @(posedge clk);
@@ -1241,7 +1978,10 @@ module tb_tracker;
             fw_done  = 1'b0;
             while (!(ttr_done && prp_done && fw_done) && guard < 40) begin
                 if (ttr_req_ready) ttr_req_valid <= 1'b0;
-                if (prp_cmd_req_ready) prp_cmd_req_valid <= 1'b0;
+                if (prp_cmd_req_ready) begin
+                    prp_cmd_req_valid <= 1'b0;
+                    prp_cmd_req_write <= 1'b0;
+                end
                 if (fw_cmd_req_ready) fw_cmd_req_valid <= 1'b0;
                 ttr_done |= ttr_rsp_valid;
                 prp_done |= prp_cmd_rsp_valid;
@@ -1261,6 +2001,8 @@ module tb_tracker;
 
         $display("mailbox presentations %0d, peak busy tags %0d, cycles with the fence FIFO full %0d, cycles without reservations %0d",
                  mbx_shown, peak_busy, fence_full_cycles, dq_stall_cycles);
+        $display("lane writes %0d, firmware rereads %0d, admin reserve checks %0d, peak media waiting %0d",
+                 lane_writes, hammer_reads, io_checks, peak_waiting);
         $display("%0d passed, %0d failed", passed, failed);
         if (failed != 0) begin
             $error("tracker unit test failed");

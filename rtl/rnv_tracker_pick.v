@@ -1,0 +1,178 @@
+// Media dispatch state and pick
+`include "rnv_defs.vh"
+
+module rnv_tracker_pick (
+    input  wire                    clk,
+    input  wire                    rst,
+    input  wire                    ctl_clear,
+    input  wire                    ctl_stop,
+    input  wire                    set_valid,
+    input  wire [  `RNV_TAG_W-1:0] set_tag,
+    input  wire [`RNV_CLASS_W-1:0] set_class,
+    input  wire                    prp_slot_free,
+    input  wire                    prp_list_done,
+    output wire                    disp_valid,
+    input  wire                    disp_ready,
+    output wire [  `RNV_TAG_W-1:0] disp_tag,
+    output wire [`RNV_CLASS_W-1:0] disp_class,
+    output wire                    media_waiting
+);
+
+    localparam NUM_TAGS = `RNV_NUM_TAGS;
+    localparam TAG_W = `RNV_TAG_W;
+    localparam CLASS_W = `RNV_CLASS_W;
+
+    localparam [NUM_TAGS-1:0] TAG_ONE = {{(NUM_TAGS - 1) {1'b0}}, 1'b1};
+    localparam [CLASS_W-1:0] CLASS_ONE = {{(CLASS_W - 1) {1'b0}}, 1'b1};
+
+    // A tag's state is its class plus one: 01 plain, 10 short list, 11 long list
+    reg [NUM_TAGS-1:0] state_low_reg;
+    reg [NUM_TAGS-1:0] state_high_reg;
+    reg [TAG_W-1:0] last_pick_reg;
+    reg cand_valid_reg;
+    reg [TAG_W-1:0] cand_tag_reg;
+    reg disp_valid_reg;
+    reg [TAG_W-1:0] disp_tag_reg;
+    reg [CLASS_W-1:0] disp_class_reg;
+    reg list_credit_reg;
+    reg media_waiting_reg;
+
+    wire first_any;
+    wire [TAG_W-1:0] first_tag;
+    wire above_any;
+    wire [TAG_W-1:0] above_tag;
+    wire [NUM_TAGS-1:0] above_mask;
+
+    // Split the state into classes
+    wire [NUM_TAGS-1:0] plain_vec = state_low_reg & ~state_high_reg;
+    wire [NUM_TAGS-1:0] short_vec = state_high_reg & ~state_low_reg;
+    wire [NUM_TAGS-1:0] long_vec = state_high_reg & state_low_reg;
+
+    // Lists need the credit, long lists a free pool slot as well
+    wire [NUM_TAGS-1:0] list_vec = short_vec | (prp_slot_free ? long_vec : {NUM_TAGS{1'b0}});
+    wire [NUM_TAGS-1:0] eligible = plain_vec | (list_credit_reg ? list_vec : {NUM_TAGS{1'b0}});
+
+    // Search for the next candidate, round robin by tag
+    wire [TAG_W-1:0] search_tag = above_any ? above_tag : first_tag;
+
+    // Load the registered candidate into an empty disp register while it is still
+    // eligible. The search and the load sit in different cycles to keep both short;
+    // the candidate found in a load cycle is the tag just loaded, which fails the
+    // check next cycle, and the disp register is not empty again before then.
+    wire [CLASS_W-1:0] cand_state = {state_high_reg[cand_tag_reg], state_low_reg[cand_tag_reg]};
+    wire [CLASS_W-1:0] cand_class = cand_state - CLASS_ONE;
+    wire cand_long = (cand_class == `RNV_CLASS_LONG);
+    wire cand_plain = (cand_class == `RNV_CLASS_PLAIN);
+    wire cand_eligible = (cand_state != {CLASS_W{1'b0}})
+                       && (cand_plain || (list_credit_reg && (!cand_long || prp_slot_free)));
+    wire load = !disp_valid_reg && cand_valid_reg && cand_eligible && !ctl_stop;
+    wire load_list = load && !cand_plain;
+
+    // Decode state changes
+    wire [CLASS_W-1:0] set_state = set_class + CLASS_ONE;
+    wire [NUM_TAGS-1:0] set_onehot = set_valid ? (TAG_ONE << set_tag) : {NUM_TAGS{1'b0}};
+    wire [NUM_TAGS-1:0] clear_onehot = load ? (TAG_ONE << cand_tag_reg) : {NUM_TAGS{1'b0}};
+
+    assign disp_valid    = disp_valid_reg;
+    assign disp_tag      = disp_tag_reg;
+    assign disp_class    = disp_class_reg;
+    assign media_waiting = media_waiting_reg;
+
+    // Keep one state per tag
+    always @(posedge clk) begin
+        if (rst || ctl_clear) begin
+            state_low_reg  <= {NUM_TAGS{1'b0}};
+            state_high_reg <= {NUM_TAGS{1'b0}};
+        end else begin
+            state_low_reg  <= (state_low_reg & ~clear_onehot) | (set_state[0] ? set_onehot : {NUM_TAGS{1'b0}});
+            state_high_reg <= (state_high_reg & ~clear_onehot) | (set_state[1] ? set_onehot : {NUM_TAGS{1'b0}});
+        end
+    end
+
+    // Mask tags at or below the last pick
+    genvar i;
+    generate
+        for (i = 0; i < NUM_TAGS; i = i + 1) begin : g_above
+            localparam [TAG_W-1:0] BIT_INDEX = i;
+
+            if (i == 0) begin : g_bottom
+                assign above_mask[i] = 1'b0;
+            end else begin : g_compare
+                assign above_mask[i] = (BIT_INDEX > last_pick_reg);
+            end
+        end
+    endgenerate
+
+    // Find the lowest eligible tag, and the lowest above the last pick
+    rnv_find #(
+        .N    (NUM_TAGS),
+        .IDX_W(TAG_W)
+    ) u_first_find (
+        .bits (eligible),
+        .found(first_any),
+        .index(first_tag)
+    );
+
+    rnv_find #(
+        .N    (NUM_TAGS),
+        .IDX_W(TAG_W)
+    ) u_above_find (
+        .bits (eligible & above_mask),
+        .found(above_any),
+        .index(above_tag)
+    );
+
+    // Register the candidate
+    always @(posedge clk) begin
+        if (rst || ctl_clear) begin
+            cand_valid_reg <= 1'b0;
+        end else begin
+            cand_valid_reg <= first_any;
+        end
+    end
+
+    always @(posedge clk) begin
+        cand_tag_reg <= search_tag;
+    end
+
+    // Present the pick until the walker takes it
+    always @(posedge clk) begin
+        if (rst || ctl_clear) begin
+            disp_valid_reg <= 1'b0;
+            last_pick_reg  <= {TAG_W{1'b1}};
+        end else if (load) begin
+            disp_valid_reg <= 1'b1;
+            last_pick_reg  <= cand_tag_reg;
+        end else if (disp_ready) begin
+            disp_valid_reg <= 1'b0;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (load) begin
+            disp_tag_reg   <= cand_tag_reg;
+            disp_class_reg <= cand_class;
+        end
+    end
+
+    // Hold one list credit, returned when the walker is done with the list
+    always @(posedge clk) begin
+        if (rst || ctl_clear) begin
+            list_credit_reg <= 1'b1;
+        end else if (load_list) begin
+            list_credit_reg <= 1'b0;
+        end else if (prp_list_done) begin
+            list_credit_reg <= 1'b1;
+        end
+    end
+
+    // Flag media commands waiting for the admin tag reserve
+    always @(posedge clk) begin
+        if (rst || ctl_clear) begin
+            media_waiting_reg <= 1'b0;
+        end else begin
+            media_waiting_reg <= |(state_low_reg | state_high_reg);
+        end
+    end
+
+endmodule
