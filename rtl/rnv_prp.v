@@ -10,14 +10,22 @@ module rnv_prp (
     input wire [31:0] cfg_nn,
 
     // Dispatch
-    input  wire                  disp_valid,
-    output wire                  disp_ready,
-    input  wire [`RNV_TAG_W-1:0] disp_tag,
+    input  wire                    disp_valid,
+    output wire                    disp_ready,
+    input  wire [  `RNV_TAG_W-1:0] disp_tag,
+    input  wire [`RNV_CLASS_W-1:0] disp_class,
 
-    // Command store read
+    // List path state
+    output wire prp_list_done,
+    output wire prp_slot_free,
+
+    // Command store access
     output wire                   prp_cmd_req_valid,
     input  wire                   prp_cmd_req_ready,
     output wire [   `RNV_TAG_W:0] prp_cmd_req_addr,
+    output wire                   prp_cmd_req_write,
+    output wire [`RNV_LANE_W-1:0] prp_cmd_req_lane,
+    output wire [           63:0] prp_cmd_req_wdata,
     input  wire                   prp_cmd_rsp_valid,
     input  wire [`RNV_DATA_W-1:0] prp_cmd_rsp_data,
 
@@ -28,6 +36,7 @@ module rnv_prp (
     output wire [ `RNV_LEN_W-1:0] ttw_len,
     output wire [`RNV_SLOT_W-1:0] ttw_slot,
     output wire                   ttw_slot_valid,
+    output wire                   ttw_write,
     output wire                   ttr_req_valid,
     input  wire                   ttr_req_ready,
     output wire [ `RNV_TAG_W-1:0] ttr_req_tag,
@@ -35,6 +44,7 @@ module rnv_prp (
     input  wire [ `RNV_LEN_W-1:0] ttr_rsp_len,
     input  wire [`RNV_SLOT_W-1:0] ttr_rsp_slot,
     input  wire                   ttr_rsp_slot_valid,
+    input  wire                   ttr_rsp_write,
 
     // Rejection
     output wire                     rej_valid,
@@ -69,11 +79,11 @@ module rnv_prp (
     output wire [          31:0] m_media_cmd_cdw15,
     output wire [`RNV_LEN_W-1:0] m_media_cmd_len,
 
-    // Write queue
+    // Write start and media accept
     output wire                  h2m_cmd_valid,
-    input  wire                  h2m_cmd_ready,
     output wire [`RNV_TAG_W-1:0] h2m_cmd_tag,
-    output wire [`RNV_LEN_W-1:0] h2m_cmd_len,
+    output wire                  media_acc_valid,
+    output wire [`RNV_TAG_W-1:0] media_acc_tag,
 
     // Chunk resolution
     input  wire                      h2m_res_req_valid,
@@ -82,6 +92,7 @@ module rnv_prp (
     input  wire [  `RNV_CHUNK_W-1:0] h2m_res_req_chunk,
     output wire                      h2m_res_rsp_valid,
     output wire                      h2m_res_rsp_err,
+    output wire                      h2m_res_rsp_last,
     output wire [   `RNV_ADDR_W-1:0] h2m_res_rsp_addr0,
     output wire [`RNV_SEG_LEN_W-1:0] h2m_res_rsp_len0,
     output wire [   `RNV_ADDR_W-1:0] h2m_res_rsp_addr1,
@@ -92,6 +103,7 @@ module rnv_prp (
     input  wire [  `RNV_CHUNK_W-1:0] m2h_res_req_chunk,
     output wire                      m2h_res_rsp_valid,
     output wire                      m2h_res_rsp_err,
+    output wire                      m2h_res_rsp_last,
     output wire [   `RNV_ADDR_W-1:0] m2h_res_rsp_addr0,
     output wire [`RNV_SEG_LEN_W-1:0] m2h_res_rsp_len0,
     output wire [   `RNV_ADDR_W-1:0] m2h_res_rsp_addr1,
@@ -104,7 +116,13 @@ module rnv_prp (
 
     localparam [1:0] CLIENT_RES = 2'd0;
     localparam [1:0] CLIENT_ISSUE = 2'd1;
-    localparam [1:0] CLIENT_CHECK = 2'd2;
+    localparam [1:0] CLIENT_LIST = 2'd2;
+    localparam [1:0] CLIENT_CHECK = 2'd3;
+
+    localparam [`RNV_OPC_W-1:0] OPC_WRITE = `RNV_OPC_WRITE;
+
+    localparam SRC_CHECK = 1'b0;
+    localparam SRC_LIST = 1'b1;
 
     localparam POOL_ADDR_W = `RNV_SLOT_W + 5;
     localparam POOL_DEPTH = `RNV_NUM_SLOTS * `RNV_LIST_ENTRIES;
@@ -116,26 +134,37 @@ module rnv_prp (
         live_reg <= !rst;
     end
 
-    // Check stage to issue stage
+    // Check stage token
     wire                                 tok_valid;
-    wire                                 tok_ready;
+    wire                                 tok_take;
     wire [               `RNV_TAG_W-1:0] tok_tag;
-    wire [               `RNV_OPC_W-1:0] tok_opcode;
+    wire [         `RNV_MEDIA_OPC_W-1:0] tok_opcode;
     wire [                         31:0] tok_nsid;
     wire [               `RNV_LEN_W-1:0] tok_len;
     wire                                 tok_reject;
     wire [            `RNV_STATUS_W-1:0] tok_status;
+    wire                                 tok_listed;
     wire                                 tok_list;
+    wire                                 tok_short;
     wire [                          5:0] tok_entries;
     wire [              `RNV_ADDR_W-4:0] tok_list_qword;
 
-    // List walk control
-    wire                                 list_start;
+    // List holder
     wire                                 list_idle;
-    wire                                 list_done_valid;
-    wire                                 list_done_error;
-    wire [            `RNV_STATUS_W-1:0] list_done_status;
-    wire [              `RNV_SLOT_W-1:0] list_done_slot;
+    wire                                 list_ready_valid;
+    wire                                 list_ready_take;
+    wire                                 list_fail_valid;
+    wire                                 list_fail_take;
+    wire [               `RNV_TAG_W-1:0] list_tag;
+    wire [               `RNV_LEN_W-1:0] list_len;
+    wire                                 list_write;
+    wire [              `RNV_SLOT_W-1:0] list_slot;
+    wire                                 list_slot_valid;
+    wire [            `RNV_STATUS_W-1:0] list_status;
+
+    // Issue stage
+    wire                                 plain_take;
+    wire                                 issue_listed;
 
     // Slot state
     /* verilator lint_off UNUSEDSIGNAL */
@@ -153,6 +182,8 @@ module rnv_prp (
     wire [                 `RNV_TAG_W:0] res_cmd_addr;
     wire                                 issue_cmd_req;
     wire [                 `RNV_TAG_W:0] issue_cmd_addr;
+    wire                                 list_cmd_req;
+    wire [                 `RNV_TAG_W:0] list_cmd_addr;
     wire                                 check_cmd_req;
     wire [                 `RNV_TAG_W:0] check_cmd_addr;
 
@@ -166,12 +197,13 @@ module rnv_prp (
 
     // Shared resolution response
     wire                                 res_rsp_err;
+    wire                                 res_rsp_last;
     wire [              `RNV_ADDR_W-1:0] res_rsp_addr0;
     wire [           `RNV_SEG_LEN_W-1:0] res_rsp_len0;
     wire [              `RNV_ADDR_W-1:0] res_rsp_addr1;
     wire [           `RNV_SEG_LEN_W-1:0] res_rsp_len1;
 
-    // Arbitrate the command store port, one read in flight
+    // Arbitrate the command store port, one request in flight
     reg                                  cmd_busy_reg;
     reg  [                          1:0] cmd_owner_reg;
     reg                                  cmd_lock_reg;
@@ -180,6 +212,9 @@ module rnv_prp (
     reg  [                          1:0] cmd_pick;
     reg  [                 `RNV_TAG_W:0] cmd_pick_addr;
 
+    // Hold back a lane write not yet shown at the port while stopped
+    wire                                 list_cmd_ask = list_cmd_req && !ctl_stop;
+
     always @(*) begin
         if (cmd_lock_reg) begin
             cmd_pick = cmd_lock_client_reg;
@@ -187,35 +222,41 @@ module rnv_prp (
             cmd_pick = CLIENT_RES;
         end else if (issue_cmd_req) begin
             cmd_pick = CLIENT_ISSUE;
+        end else if (list_cmd_ask) begin
+            cmd_pick = CLIENT_LIST;
         end else begin
             cmd_pick = CLIENT_CHECK;
         end
         case (cmd_pick)
             CLIENT_RES:   cmd_pick_addr = res_cmd_addr;
             CLIENT_ISSUE: cmd_pick_addr = issue_cmd_addr;
+            CLIENT_LIST:  cmd_pick_addr = list_cmd_addr;
             default:      cmd_pick_addr = check_cmd_addr;
         endcase
     end
 
-    wire cmd_any = res_cmd_req || issue_cmd_req || check_cmd_req;
+    wire cmd_any = cmd_lock_reg || res_cmd_req || issue_cmd_req || list_cmd_ask || check_cmd_req;
     wire cmd_take = prp_cmd_req_valid && prp_cmd_req_ready;
     wire cmd_rsp = prp_cmd_rsp_valid && cmd_busy_reg && !cmd_discard_reg;
 
     assign prp_cmd_req_valid = live_reg && !cmd_busy_reg && !cmd_discard_reg && cmd_any;
     assign prp_cmd_req_addr  = cmd_pick_addr;
+    assign prp_cmd_req_write = (cmd_pick == CLIENT_LIST);
 
     wire res_cmd_gnt = cmd_take && (cmd_pick == CLIENT_RES);
     wire issue_cmd_gnt = cmd_take && (cmd_pick == CLIENT_ISSUE);
+    wire list_cmd_gnt = cmd_take && (cmd_pick == CLIENT_LIST);
     wire check_cmd_gnt = cmd_take && (cmd_pick == CLIENT_CHECK);
     wire res_cmd_rsp = cmd_rsp && (cmd_owner_reg == CLIENT_RES);
     wire issue_cmd_rsp = cmd_rsp && (cmd_owner_reg == CLIENT_ISSUE);
+    wire list_cmd_rsp = cmd_rsp && (cmd_owner_reg == CLIENT_LIST);
     wire check_cmd_rsp = cmd_rsp && (cmd_owner_reg == CLIENT_CHECK);
 
     always @(posedge clk) begin
         if (rst || ctl_clear) begin
             cmd_busy_reg <= 1'b0;
             cmd_lock_reg <= 1'b0;
-            // A read accepted before the clear still answers, so drop that answer.
+            // A request accepted before the clear still answers, so drop that answer.
             cmd_discard_reg <= !rst && (((cmd_busy_reg || cmd_discard_reg) && !prp_cmd_rsp_valid) || cmd_take);
         end else begin
             if (cmd_take) begin
@@ -232,6 +273,63 @@ module rnv_prp (
             end
         end
     end
+
+    // Route the check stage token
+    wire list_start = live_reg && !ctl_stop && tok_valid && !tok_reject && tok_list && list_idle;
+    wire plain_valid = tok_valid && !tok_reject && !tok_list;
+
+    // Rejection register, check stage or list holder
+    // The list holder is preferred. Each source keeps its one rejection until the
+    // tracker takes it, so neither waits behind more than one of the other.
+    reg  rej_valid_reg;
+    reg  rej_src_reg;
+    wire check_rej = tok_valid && tok_reject;
+    wire rej_load = live_reg && !ctl_stop && !rej_valid_reg && (check_rej || list_fail_valid);
+    wire rej_take = rej_valid_reg && rej_ready;
+
+    always @(posedge clk) begin
+        if (rst || ctl_clear) begin
+            rej_valid_reg <= 1'b0;
+        end else begin
+            if (rej_load) begin
+                rej_valid_reg <= 1'b1;
+            end
+            if (rej_take) begin
+                rej_valid_reg <= 1'b0;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rej_load) begin
+            rej_src_reg <= list_fail_valid;
+        end
+    end
+
+    assign rej_valid      = rej_valid_reg;
+    assign rej_tag        = (rej_src_reg == SRC_LIST) ? list_tag : tok_tag;
+    assign rej_status     = (rej_src_reg == SRC_LIST) ? list_status : tok_status;
+    assign tok_take       = list_start || plain_take || (rej_take && (rej_src_reg == SRC_CHECK));
+    assign list_fail_take = rej_take && (rej_src_reg == SRC_LIST);
+
+    // Media accept, Write start and the list credit
+    wire media_take = m_media_cmd_valid && m_media_cmd_ready;
+    reg  list_done_reg;
+
+    always @(posedge clk) begin
+        if (rst || ctl_clear) begin
+            list_done_reg <= 1'b0;
+        end else begin
+            list_done_reg <= (media_take && issue_listed)
+                || (rej_take && ((rej_src_reg == SRC_LIST) || tok_listed));
+        end
+    end
+
+    assign prp_list_done   = list_done_reg;
+    assign media_acc_valid = media_take;
+    assign media_acc_tag   = m_media_cmd_tag;
+    assign h2m_cmd_valid   = media_take && (m_media_cmd_opcode == OPC_WRITE);
+    assign h2m_cmd_tag     = m_media_cmd_tag;
 
     // List pool, resolution reads first
     wire list_pool_gnt = !res_pool_rd;
@@ -263,79 +361,28 @@ module rnv_prp (
         .disp_valid    (disp_valid),
         .disp_ready    (disp_ready),
         .disp_tag      (disp_tag),
+        .disp_class    (disp_class),
         .cmd_req       (check_cmd_req),
         .cmd_addr      (check_cmd_addr),
         .cmd_gnt       (check_cmd_gnt),
         .cmd_rsp_valid (check_cmd_rsp),
         .cmd_rsp_data  (prp_cmd_rsp_data),
         .tok_valid     (tok_valid),
-        .tok_ready     (tok_ready),
+        .tok_take      (tok_take),
         .tok_tag       (tok_tag),
         .tok_opcode    (tok_opcode),
         .tok_nsid      (tok_nsid),
         .tok_len       (tok_len),
         .tok_reject    (tok_reject),
         .tok_status    (tok_status),
+        .tok_listed    (tok_listed),
         .tok_list      (tok_list),
+        .tok_short     (tok_short),
         .tok_entries   (tok_entries),
         .tok_list_qword(tok_list_qword)
     );
 
-    // Media issue
-    rnv_prp_issue u_issue (
-        .clk               (clk),
-        .rst               (rst),
-        .clear             (ctl_clear),
-        .live              (live_reg),
-        .ctl_stop          (ctl_stop),
-        .tok_valid         (tok_valid),
-        .tok_ready         (tok_ready),
-        .tok_tag           (tok_tag),
-        .tok_opcode        (tok_opcode),
-        .tok_nsid          (tok_nsid),
-        .tok_len           (tok_len),
-        .tok_reject        (tok_reject),
-        .tok_status        (tok_status),
-        .tok_list          (tok_list),
-        .list_start        (list_start),
-        .list_idle         (list_idle),
-        .list_done_valid   (list_done_valid),
-        .list_done_error   (list_done_error),
-        .list_done_status  (list_done_status),
-        .list_done_slot    (list_done_slot),
-        .cmd_req           (issue_cmd_req),
-        .cmd_addr          (issue_cmd_addr),
-        .cmd_gnt           (issue_cmd_gnt),
-        .cmd_rsp_valid     (issue_cmd_rsp),
-        .cmd_rsp_data      (prp_cmd_rsp_data),
-        .ttw_valid         (ttw_valid),
-        .ttw_ready         (ttw_ready),
-        .ttw_tag           (ttw_tag),
-        .ttw_len           (ttw_len),
-        .ttw_slot          (ttw_slot),
-        .ttw_slot_valid    (ttw_slot_valid),
-        .rej_valid         (rej_valid),
-        .rej_ready         (rej_ready),
-        .rej_tag           (rej_tag),
-        .rej_status        (rej_status),
-        .m_media_cmd_valid (m_media_cmd_valid),
-        .m_media_cmd_ready (m_media_cmd_ready),
-        .m_media_cmd_tag   (m_media_cmd_tag),
-        .m_media_cmd_opcode(m_media_cmd_opcode),
-        .m_media_cmd_nsid  (m_media_cmd_nsid),
-        .m_media_cmd_slba  (m_media_cmd_slba),
-        .m_media_cmd_cdw12 (m_media_cmd_cdw12),
-        .m_media_cmd_cdw13 (m_media_cmd_cdw13),
-        .m_media_cmd_cdw14 (m_media_cmd_cdw14),
-        .m_media_cmd_cdw15 (m_media_cmd_cdw15),
-        .m_media_cmd_len   (m_media_cmd_len),
-        .h2m_cmd_valid     (h2m_cmd_valid),
-        .h2m_cmd_ready     (h2m_cmd_ready),
-        .h2m_cmd_tag       (h2m_cmd_tag),
-        .h2m_cmd_len       (h2m_cmd_len)
-    );
-
-    // List fetch and slots
+    // List holder, fetch and slots
     rnv_prp_list u_list (
         .clk            (clk),
         .rst            (rst),
@@ -344,13 +391,22 @@ module rnv_prp (
         .ctl_stop       (ctl_stop),
         .start_valid    (list_start),
         .start_tag      (tok_tag),
+        .start_len      (tok_len),
+        .start_write    (tok_opcode == OPC_WRITE[`RNV_MEDIA_OPC_W-1:0]),
+        .start_short    (tok_short),
         .start_entries  (tok_entries),
         .start_qword    (tok_list_qword),
         .idle           (list_idle),
-        .done_valid     (list_done_valid),
-        .done_error     (list_done_error),
-        .done_status    (list_done_status),
-        .done_slot      (list_done_slot),
+        .ready_valid    (list_ready_valid),
+        .ready_take     (list_ready_take),
+        .fail_valid     (list_fail_valid),
+        .fail_take      (list_fail_take),
+        .hold_tag       (list_tag),
+        .hold_len       (list_len),
+        .hold_write     (list_write),
+        .hold_slot      (list_slot),
+        .hold_slot_valid(list_slot_valid),
+        .hold_status    (list_status),
         .list_ar_valid  (list_ar_valid),
         .list_ar_ready  (list_ar_ready),
         .list_ar_addr   (list_ar_addr),
@@ -363,14 +419,67 @@ module rnv_prp (
         .pool_wr_gnt    (list_pool_gnt),
         .pool_wr_addr   (list_pool_addr),
         .pool_wr_data   (list_pool_data),
+        .lane_req       (list_cmd_req),
+        .lane_addr      (list_cmd_addr),
+        .lane_idx       (prp_cmd_req_lane),
+        .lane_data      (prp_cmd_req_wdata),
+        .lane_gnt       (list_cmd_gnt),
+        .lane_rsp       (list_cmd_rsp),
         .tag_free_valid (tag_free_valid),
         .tag_free_tag   (tag_free_tag),
+        .slot_free      (prp_slot_free),
         .slot_busy      (slot_busy),
         .slot_owner_flat(slot_owner_flat),
         .slot_alloc     (slot_alloc),
         .slot_alloc_idx (slot_alloc_idx),
         .beats_out      (list_beats_out),
         .stage_busy     (list_stage_busy)
+    );
+
+    // Media issue
+    rnv_prp_issue u_issue (
+        .clk               (clk),
+        .rst               (rst),
+        .clear             (ctl_clear),
+        .live              (live_reg),
+        .ctl_stop          (ctl_stop),
+        .plain_valid       (plain_valid),
+        .plain_take        (plain_take),
+        .plain_tag         (tok_tag),
+        .plain_opcode      (tok_opcode),
+        .plain_nsid        (tok_nsid),
+        .plain_len         (tok_len),
+        .listed_valid      (list_ready_valid),
+        .listed_take       (list_ready_take),
+        .listed_tag        (list_tag),
+        .listed_len        (list_len),
+        .listed_write      (list_write),
+        .listed_slot       (list_slot),
+        .listed_slot_valid (list_slot_valid),
+        .cmd_req           (issue_cmd_req),
+        .cmd_addr          (issue_cmd_addr),
+        .cmd_gnt           (issue_cmd_gnt),
+        .cmd_rsp_valid     (issue_cmd_rsp),
+        .cmd_rsp_data      (prp_cmd_rsp_data),
+        .ttw_valid         (ttw_valid),
+        .ttw_ready         (ttw_ready),
+        .ttw_tag           (ttw_tag),
+        .ttw_len           (ttw_len),
+        .ttw_slot          (ttw_slot),
+        .ttw_slot_valid    (ttw_slot_valid),
+        .ttw_write         (ttw_write),
+        .issue_listed      (issue_listed),
+        .m_media_cmd_valid (m_media_cmd_valid),
+        .m_media_cmd_ready (m_media_cmd_ready),
+        .m_media_cmd_tag   (m_media_cmd_tag),
+        .m_media_cmd_opcode(m_media_cmd_opcode),
+        .m_media_cmd_nsid  (m_media_cmd_nsid),
+        .m_media_cmd_slba  (m_media_cmd_slba),
+        .m_media_cmd_cdw12 (m_media_cmd_cdw12),
+        .m_media_cmd_cdw13 (m_media_cmd_cdw13),
+        .m_media_cmd_cdw14 (m_media_cmd_cdw14),
+        .m_media_cmd_cdw15 (m_media_cmd_cdw15),
+        .m_media_cmd_len   (m_media_cmd_len)
     );
 
     // Chunk resolution
@@ -390,6 +499,7 @@ module rnv_prp (
         .m2h_res_req_chunk (m2h_res_req_chunk),
         .m2h_res_rsp_valid (m2h_res_rsp_valid),
         .rsp_err           (res_rsp_err),
+        .rsp_last          (res_rsp_last),
         .rsp_addr0         (res_rsp_addr0),
         .rsp_len0          (res_rsp_len0),
         .rsp_addr1         (res_rsp_addr1),
@@ -401,6 +511,7 @@ module rnv_prp (
         .ttr_rsp_len       (ttr_rsp_len),
         .ttr_rsp_slot      (ttr_rsp_slot),
         .ttr_rsp_slot_valid(ttr_rsp_slot_valid),
+        .ttr_rsp_write     (ttr_rsp_write),
         .cmd_req           (res_cmd_req),
         .cmd_addr          (res_cmd_addr),
         .cmd_gnt           (res_cmd_gnt),
@@ -412,11 +523,13 @@ module rnv_prp (
     );
 
     assign h2m_res_rsp_err   = res_rsp_err;
+    assign h2m_res_rsp_last  = res_rsp_last;
     assign h2m_res_rsp_addr0 = res_rsp_addr0;
     assign h2m_res_rsp_len0  = res_rsp_len0;
     assign h2m_res_rsp_addr1 = res_rsp_addr1;
     assign h2m_res_rsp_len1  = res_rsp_len1;
     assign m2h_res_rsp_err   = res_rsp_err;
+    assign m2h_res_rsp_last  = res_rsp_last;
     assign m2h_res_rsp_addr0 = res_rsp_addr0;
     assign m2h_res_rsp_len0  = res_rsp_len0;
     assign m2h_res_rsp_addr1 = res_rsp_addr1;

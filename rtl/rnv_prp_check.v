@@ -2,32 +2,35 @@
 `include "rnv_defs.vh"
 
 module rnv_prp_check (
-    input  wire                     clk,
-    input  wire                     rst,
-    input  wire                     clear,
-    input  wire                     live,
-    input  wire                     ctl_stop,
-    input  wire [              3:0] cfg_lbads,
-    input  wire [             31:0] cfg_nn,
-    input  wire                     disp_valid,
-    output wire                     disp_ready,
-    input  wire [   `RNV_TAG_W-1:0] disp_tag,
-    output wire                     cmd_req,
-    output wire [     `RNV_TAG_W:0] cmd_addr,
-    input  wire                     cmd_gnt,
-    input  wire                     cmd_rsp_valid,
-    input  wire [  `RNV_DATA_W-1:0] cmd_rsp_data,
-    output wire                     tok_valid,
-    input  wire                     tok_ready,
-    output wire [   `RNV_TAG_W-1:0] tok_tag,
-    output wire [   `RNV_OPC_W-1:0] tok_opcode,
-    output wire [             31:0] tok_nsid,
-    output wire [   `RNV_LEN_W-1:0] tok_len,
-    output wire                     tok_reject,
-    output wire [`RNV_STATUS_W-1:0] tok_status,
-    output wire                     tok_list,
-    output wire [              5:0] tok_entries,
-    output wire [  `RNV_ADDR_W-4:0] tok_list_qword
+    input  wire                        clk,
+    input  wire                        rst,
+    input  wire                        clear,
+    input  wire                        live,
+    input  wire                        ctl_stop,
+    input  wire [                 3:0] cfg_lbads,
+    input  wire [                31:0] cfg_nn,
+    input  wire                        disp_valid,
+    output wire                        disp_ready,
+    input  wire [      `RNV_TAG_W-1:0] disp_tag,
+    input  wire [    `RNV_CLASS_W-1:0] disp_class,
+    output wire                        cmd_req,
+    output wire [        `RNV_TAG_W:0] cmd_addr,
+    input  wire                        cmd_gnt,
+    input  wire                        cmd_rsp_valid,
+    input  wire [     `RNV_DATA_W-1:0] cmd_rsp_data,
+    output wire                        tok_valid,
+    input  wire                        tok_take,
+    output wire [      `RNV_TAG_W-1:0] tok_tag,
+    output wire [`RNV_MEDIA_OPC_W-1:0] tok_opcode,
+    output wire [                31:0] tok_nsid,
+    output wire [      `RNV_LEN_W-1:0] tok_len,
+    output wire                        tok_reject,
+    output wire [   `RNV_STATUS_W-1:0] tok_status,
+    output wire                        tok_listed,
+    output wire                        tok_list,
+    output wire                        tok_short,
+    output wire [                 5:0] tok_entries,
+    output wire [     `RNV_ADDR_W-4:0] tok_list_qword
 );
 
     localparam [2:0] ST_IDLE = 3'd0;
@@ -43,6 +46,7 @@ module rnv_prp_check (
     reg  [              2:0] state_reg;
     reg                      req_reg;
     reg  [   `RNV_TAG_W-1:0] tag_reg;
+    reg  [ `RNV_CLASS_W-1:0] class_reg;
     reg  [   `RNV_OPC_W-1:0] opcode_reg;
     reg  [             31:0] nsid_reg;
     reg                      field_bad_reg;
@@ -50,11 +54,12 @@ module rnv_prp_check (
     reg  [             11:0] offset_reg;
     reg  [             15:0] nlb_reg;
     reg  [  `RNV_ADDR_W-1:0] prp2_reg;
-    reg  [       SIZE_W-1:0] size_reg;
+    reg                      over_mdts_reg;
     reg  [   `RNV_LEN_W-1:0] len_reg;
     reg                      reject_reg;
     reg  [`RNV_STATUS_W-1:0] status_reg;
     reg                      list_reg;
+    reg                      short_reg;
     reg  [              5:0] entries_reg;
 
     // Both command words seen through the 512-bit field map
@@ -77,23 +82,38 @@ module rnv_prp_check (
     assign cmd_addr       = {tag_reg, state_reg == ST_WORD1};
     assign tok_valid      = (state_reg == ST_HOLD);
     assign tok_tag        = tag_reg;
-    assign tok_opcode     = opcode_reg;
+    assign tok_opcode     = opcode_reg[`RNV_MEDIA_OPC_W-1:0];
     assign tok_nsid       = nsid_reg;
     assign tok_len        = len_reg;
     assign tok_reject     = reject_reg;
     assign tok_status     = status_reg;
+    assign tok_listed     = (class_reg != `RNV_CLASS_PLAIN);
     assign tok_list       = list_reg;
+    assign tok_short      = short_reg;
     assign tok_entries    = entries_reg;
     assign tok_list_qword = prp2_reg[`RNV_ADDR_W-1:3];
 
-    // Size, span and page count
+    // Size from the full NLB, then span and page count
     wire is_data = (opcode_reg == `RNV_OPC_READ) || (opcode_reg == `RNV_OPC_WRITE);
-    wire over_mdts = (size_reg > `RNV_MDTS_BYTES);
-    wire [`RNV_LEN_W-1:0] data_len = is_data ? size_reg[`RNV_LEN_W-1:0] : {`RNV_LEN_W{1'b0}};
-    wire [`RNV_LEN_W-1:0] span = data_len + {{(`RNV_LEN_W - 12) {1'b0}}, offset_reg};
+    wire [SIZE_W-1:0] size = {{(SIZE_W - 17) {1'b0}}, {1'b0, nlb_reg} + 17'd1} << cfg_lbads;
+    wire over_mdts = is_data && over_mdts_reg;
+    wire [`RNV_LEN_W-1:0] span = len_reg + {{(`RNV_LEN_W - 12) {1'b0}}, offset_reg};
     wire [PAGE_COUNT_W-1:0]   pages = {1'b0, span[`RNV_LEN_W-1:12]} + {{(PAGE_COUNT_W - 1) {1'b0}}, |span[11:0]};
     wire two_pages = (pages == 7'd2);
     wire list_pages = (pages > 7'd2);
+    wire short_pages = (pages < 7'd5);
+
+    // Class by the tracker's rule, from the full size
+    reg [`RNV_CLASS_W-1:0] own_class;
+    always @(*) begin
+        if (!is_data || over_mdts || !list_pages) begin
+            own_class = `RNV_CLASS_PLAIN;
+        end else if (short_pages) begin
+            own_class = `RNV_CLASS_SHORT;
+        end else begin
+            own_class = `RNV_CLASS_LONG;
+        end
+    end
 
     // Pick the first failing check
     reg check_reject;
@@ -105,7 +125,7 @@ module rnv_prp_check (
             check_status = `RNV_ST_INVALID_FIELD;
         end else if (ns_bad_reg) begin
             check_status = `RNV_ST_INVALID_NS;
-        end else if (is_data && over_mdts) begin
+        end else if (over_mdts) begin
             check_status = `RNV_ST_INVALID_FIELD;
         end else if (is_data && (offset_reg[1:0] != 2'd0)) begin
             check_status = `RNV_ST_PRP_OFFSET;
@@ -113,6 +133,8 @@ module rnv_prp_check (
             check_status = `RNV_ST_PRP_OFFSET;
         end else if (is_data && list_pages && (prp2_reg[2:0] != 3'd0)) begin
             check_status = `RNV_ST_PRP_OFFSET;
+        end else if (own_class != class_reg) begin
+            check_status = `RNV_ST_INVALID_FIELD;
         end else begin
             check_reject = 1'b0;
         end
@@ -156,7 +178,7 @@ module rnv_prp_check (
                     state_reg <= ST_HOLD;
                 end
                 ST_HOLD: begin
-                    if (tok_ready) begin
+                    if (tok_take) begin
                         state_reg <= ST_IDLE;
                     end
                 end
@@ -170,7 +192,8 @@ module rnv_prp_check (
     // Capture fields and results
     always @(posedge clk) begin
         if (take) begin
-            tag_reg <= disp_tag;
+            tag_reg   <= disp_tag;
+            class_reg <= disp_class;
         end
         if (state_reg == ST_WORD0 && cmd_rsp_valid) begin
             opcode_reg <= rsp_opcode;
@@ -184,13 +207,14 @@ module rnv_prp_check (
             prp2_reg <= cmd_view[`RNV_CMD_PRP2];
         end
         if (state_reg == ST_SIZE) begin
-            size_reg <= {{(SIZE_W - 17) {1'b0}}, {1'b0, nlb_reg} + 17'd1} << cfg_lbads;
+            over_mdts_reg <= (size > `RNV_MDTS_BYTES);
+            len_reg       <= is_data ? size[`RNV_LEN_W-1:0] : {`RNV_LEN_W{1'b0}};
         end
         if (state_reg == ST_CHECK) begin
-            len_reg     <= data_len;
             reject_reg  <= check_reject;
             status_reg  <= check_status;
-            list_reg    <= is_data && list_pages && !check_reject;
+            list_reg    <= (own_class != `RNV_CLASS_PLAIN) && !check_reject;
+            short_reg   <= (own_class == `RNV_CLASS_SHORT);
             entries_reg <= pages[5:0] - 6'd1;
         end
     end

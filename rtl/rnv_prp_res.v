@@ -17,6 +17,7 @@ module rnv_prp_res (
     input  wire [  `RNV_CHUNK_W-1:0] m2h_res_req_chunk,
     output wire                      m2h_res_rsp_valid,
     output wire                      rsp_err,
+    output wire                      rsp_last,
     output wire [   `RNV_ADDR_W-1:0] rsp_addr0,
     output wire [`RNV_SEG_LEN_W-1:0] rsp_len0,
     output wire [   `RNV_ADDR_W-1:0] rsp_addr1,
@@ -28,6 +29,7 @@ module rnv_prp_res (
     input  wire [    `RNV_LEN_W-1:0] ttr_rsp_len,
     input  wire [   `RNV_SLOT_W-1:0] ttr_rsp_slot,
     input  wire                      ttr_rsp_slot_valid,
+    input  wire                      ttr_rsp_write,
     output wire                      cmd_req,
     output wire [      `RNV_TAG_W:0] cmd_addr,
     input  wire                      cmd_gnt,
@@ -62,6 +64,7 @@ module rnv_prp_res (
     reg  [    `RNV_LEN_W-1:0] len_reg;
     reg  [   `RNV_SLOT_W-1:0] slot_reg;
     reg                       slot_valid_reg;
+    reg                       write_reg;
     reg                       w0_send_reg;
     reg                       have_w0_reg;
     reg                       planned_reg;
@@ -76,9 +79,10 @@ module rnv_prp_res (
 
     // Response fields, filled in as the pieces arrive
     reg                       err_reg;
+    reg                       last_reg;
     reg  [   `RNV_ADDR_W-1:0] addr0_reg;
     reg  [`RNV_SEG_LEN_W-1:0] len0_reg;
-    reg  [   `RNV_ADDR_W-1:0] addr1_reg;
+    reg  [  `RNV_ADDR_W-1:12] page1_reg;
     reg  [`RNV_SEG_LEN_W-1:0] len1_reg;
 
     // Pick a waiting port
@@ -100,39 +104,45 @@ module rnv_prp_res (
         .grant_valid(arb_any)
     );
 
-    wire [    `RNV_TAG_W-1:0] cur_tag = busy_reg ? tag_reg : pend_tag_reg[arb_idx];
+    wire [`RNV_TAG_W-1:0] cur_tag = busy_reg ? tag_reg : pend_tag_reg[arb_idx];
 
     // Command word fields
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only PRP1 and PRP2 are needed here.
-    wire [    `RNV_CMD_W-1:0] cmd_view = {cmd_rsp_data, cmd_rsp_data};
-    wire [   `RNV_ADDR_W-1:0] rsp_prp1 = cmd_view[`RNV_CMD_PRP1];
-    wire [   `RNV_ADDR_W-1:0] rsp_prp2 = cmd_view[`RNV_CMD_PRP2];
+    // Only PRP1, PRP2 and the short-list lanes are needed here.
+    wire [`RNV_CMD_W-1:0] cmd_view = {cmd_rsp_data, cmd_rsp_data};
+    wire [`RNV_ADDR_W-1:0] rsp_prp1 = cmd_view[`RNV_CMD_PRP1];
+    wire [`RNV_ADDR_W-1:0] rsp_prp2 = cmd_view[`RNV_CMD_PRP2];
     /* verilator lint_on UNUSEDSIGNAL */
 
-    wire                      h2m_take = h2m_res_req_valid && h2m_res_req_ready;
-    wire                      m2h_take = m2h_res_req_valid && m2h_res_req_ready;
-    wire                      ttr_take = ttr_req_valid && ttr_req_ready;
-    wire                      tt_rsp = ttr_rsp_valid && !ttr_discard_reg;
-    wire                      w0_rsp = cmd_rsp_valid && !have_w0_reg;
-    wire                      w1_rsp = cmd_rsp_valid && have_w0_reg;
+    // Pages 2 and 3 of a short list sit in lanes 1 and 2 of word 0
+    wire [`RNV_ADDR_W-1:12] rsp_page2 = cmd_rsp_data[127:76];
+    wire [`RNV_ADDR_W-1:12] rsp_page3 = cmd_rsp_data[191:140];
+
+    wire h2m_take = h2m_res_req_valid && h2m_res_req_ready;
+    wire m2h_take = m2h_res_req_valid && m2h_res_req_ready;
+    wire ttr_take = ttr_req_valid && ttr_req_ready;
+    wire tt_rsp = ttr_rsp_valid && !ttr_discard_reg;
+    wire w0_rsp = cmd_rsp_valid && !have_w0_reg;
+    wire w1_rsp = cmd_rsp_valid && have_w0_reg;
 
     // Plan as soon as the length and PRP1 are known
-    wire                      tt_now = have_tt_reg || tt_rsp;
-    wire [    `RNV_LEN_W-1:0] len_now = have_tt_reg ? len_reg : ttr_rsp_len;
-    wire                      slot_valid_now = have_tt_reg ? slot_valid_reg : ttr_rsp_slot_valid;
-    wire [              11:0] offset_now = have_w0_reg ? addr0_reg[11:0] : rsp_prp1[11:0];
-    wire                      plan = busy_reg && !planned_reg && tt_now && (have_w0_reg || w0_rsp);
+    wire tt_now = have_tt_reg || tt_rsp;
+    wire [`RNV_LEN_W-1:0] len_now = have_tt_reg ? len_reg : ttr_rsp_len;
+    wire slot_valid_now = have_tt_reg ? slot_valid_reg : ttr_rsp_slot_valid;
+    wire write_now = have_tt_reg ? write_reg : ttr_rsp_write;
+    wire [11:0] offset_now = have_w0_reg ? addr0_reg[11:0] : rsp_prp1[11:0];
+    wire plan = busy_reg && !planned_reg && tt_now && (have_w0_reg || w0_rsp);
 
     // Chunk lengths from the command length and PRP1 offset
-    wire                      plan_err = ({1'b0, chunk_reg, 12'd0} >= len_now);
-    wire [               5:0] rem_pages = len_now[`RNV_LEN_W-1:12] - {1'b0, chunk_reg};
-    wire                      chunk_full = (rem_pages != 6'd0);
+    wire plan_err = ({1'b0, chunk_reg, 12'd0} >= len_now) || ((port_reg == PORT_M2H) && write_now);
+    wire plan_last = ({1'b0, chunk_reg, 12'd0} + 18'd4096 >= len_now);
+    wire [5:0] rem_pages = len_now[`RNV_LEN_W-1:12] - {1'b0, chunk_reg};
+    wire chunk_full = (rem_pages != 6'd0);
     wire [`RNV_SEG_LEN_W-1:0] first_len = PAGE_BYTES - {1'b0, offset_now};
     wire [`RNV_SEG_LEN_W-1:0] tail_end = {1'b0, offset_now} + {1'b0, len_now[11:0]};
-    wire                      tail_spill = (tail_end > PAGE_BYTES);
-    reg  [`RNV_SEG_LEN_W-1:0] plan_len0;
-    reg  [`RNV_SEG_LEN_W-1:0] plan_len1;
+    wire tail_spill = (tail_end > PAGE_BYTES);
+    reg [`RNV_SEG_LEN_W-1:0] plan_len0;
+    reg [`RNV_SEG_LEN_W-1:0] plan_len1;
     always @(*) begin
         if (plan_err) begin
             plan_len0 = {`RNV_SEG_LEN_W{1'b0}};
@@ -150,7 +160,9 @@ module rnv_prp_res (
     end
 
     wire plan_second = (plan_len1 != {`RNV_SEG_LEN_W{1'b0}});
-    wire need_w1 = !plan_err && !slot_valid_now && ((chunk_reg != {`RNV_CHUNK_W{1'b0}}) || plan_second);
+    wire chunk_zero = (chunk_reg == 5'd0);
+    wire chunk_one = (chunk_reg == 5'd1);
+    wire need_w1 = !plan_err && !slot_valid_now && (chunk_one || (chunk_zero && plan_second));
     wire need_e0 = !plan_err && slot_valid_now && (chunk_reg != {`RNV_CHUNK_W{1'b0}});
     wire need_e1 = !plan_err && slot_valid_now && plan_second;
 
@@ -161,9 +173,10 @@ module rnv_prp_res (
     assign h2m_res_rsp_valid = complete && (port_reg == PORT_H2M);
     assign m2h_res_rsp_valid = complete && (port_reg == PORT_M2H);
     assign rsp_err           = err_reg;
+    assign rsp_last          = last_reg;
     assign rsp_addr0         = addr0_reg;
     assign rsp_len0          = len0_reg;
-    assign rsp_addr1         = addr1_reg;
+    assign rsp_addr1         = {page1_reg, 12'd0};
     assign rsp_len1          = len1_reg;
     assign ttr_req_valid     = ttr_send_reg || load;
     assign ttr_req_tag       = cur_tag;
@@ -290,28 +303,47 @@ module rnv_prp_res (
             len_reg        <= ttr_rsp_len;
             slot_reg       <= ttr_rsp_slot;
             slot_valid_reg <= ttr_rsp_slot_valid;
+            write_reg      <= ttr_rsp_write;
         end
+
+        // Take the pages word 0 holds. Word 1 and pool reads replace the others later.
         if (w0_rsp) begin
-            addr0_reg <= rsp_prp1;
+            addr0_reg[11:0] <= rsp_prp1[11:0];
+            case (chunk_reg)
+                5'd2: begin
+                    addr0_reg[`RNV_ADDR_W-1:12] <= rsp_page2;
+                    page1_reg <= rsp_page3;
+                end
+                5'd3: begin
+                    addr0_reg[`RNV_ADDR_W-1:12] <= rsp_page3;
+                end
+                default: begin
+                    addr0_reg[`RNV_ADDR_W-1:12] <= rsp_prp1[`RNV_ADDR_W-1:12];
+                    page1_reg <= rsp_page2;
+                end
+            endcase
         end
         if (w1_rsp) begin
-            if (chunk_reg != {`RNV_CHUNK_W{1'b0}}) begin
+            if (chunk_one) begin
                 addr0_reg[`RNV_ADDR_W-1:12] <= rsp_prp2[`RNV_ADDR_W-1:12];
             end else begin
-                addr1_reg[`RNV_ADDR_W-1:12] <= rsp_prp2[`RNV_ADDR_W-1:12];
+                page1_reg <= rsp_prp2[`RNV_ADDR_W-1:12];
             end
         end
         if (e0_read_reg) begin
             addr0_reg[`RNV_ADDR_W-1:12] <= pool_rdata[`RNV_ADDR_W-1:12];
         end
         if (e1_read_reg) begin
-            addr1_reg[`RNV_ADDR_W-1:12] <= pool_rdata[`RNV_ADDR_W-1:12];
+            page1_reg <= pool_rdata[`RNV_ADDR_W-1:12];
         end
         if (plan) begin
-            err_reg   <= plan_err;
-            len0_reg  <= plan_len0;
-            len1_reg  <= plan_len1;
-            addr1_reg <= {`RNV_ADDR_W{1'b0}};
+            err_reg  <= plan_err;
+            last_reg <= plan_last;
+            len0_reg <= plan_len0;
+            len1_reg <= plan_len1;
+            if (!plan_second) begin
+                page1_reg <= {(`RNV_ADDR_W - 12) {1'b0}};
+            end
             if (plan_err) begin
                 addr0_reg <= {`RNV_ADDR_W{1'b0}};
             end
