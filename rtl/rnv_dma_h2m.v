@@ -7,15 +7,16 @@ module rnv_dma_h2m (
     input  wire                      ctl_clear,
     input  wire                      ctl_stop,
     input  wire                      h2m_cmd_valid,
-    output wire                      h2m_cmd_ready,
     input  wire [    `RNV_TAG_W-1:0] h2m_cmd_tag,
-    input  wire [    `RNV_LEN_W-1:0] h2m_cmd_len,
+    input  wire                      m2h_held_valid,
+    input  wire [    `RNV_TAG_W-1:0] m2h_held_tag,
     output wire                      h2m_res_req_valid,
     input  wire                      h2m_res_req_ready,
     output wire [    `RNV_TAG_W-1:0] h2m_res_req_tag,
     output wire [  `RNV_CHUNK_W-1:0] h2m_res_req_chunk,
     input  wire                      h2m_res_rsp_valid,
     input  wire                      h2m_res_rsp_err,
+    input  wire                      h2m_res_rsp_last,
     input  wire [   `RNV_ADDR_W-1:0] h2m_res_rsp_addr0,
     input  wire [`RNV_SEG_LEN_W-1:0] h2m_res_rsp_len0,
     input  wire [   `RNV_ADDR_W-1:0] h2m_res_rsp_addr1,
@@ -41,19 +42,18 @@ module rnv_dma_h2m (
     output wire                      h2m_idle
 );
 
+    localparam NUM_TAGS = `RNV_NUM_TAGS;
     localparam TAG_W = `RNV_TAG_W;
     localparam CHUNK_W = `RNV_CHUNK_W;
-    localparam LEN_W = `RNV_LEN_W;
     localparam DATA_W = `RNV_DATA_W;
     localparam AXI_LEN_W = `RNV_AXI_LEN_W;
     localparam BEAT_ADDR_W = `RNV_ADDR_W - 5;
     localparam SPAN_W = `RNV_SEG_LEN_W + 1;
     localparam BEATS_W = 8;
     localparam ROT_W = 3;
-    localparam CMD_LOG = 2;
-    localparam READS_LOG = 4;
-    localparam CMD_W = TAG_W + LEN_W;
-    localparam [LEN_W-1:0] CHUNK_BYTES = 4096;
+    localparam READS_LOG = 1;
+    localparam [NUM_TAGS-1:0] TAG_ONE = {{(NUM_TAGS - 1) {1'b0}}, 1'b1};
+    localparam [BEATS_W-1:0] FILL_BEATS = 8'd128;
 
     // Read information fields
     localparam INFO_FILL = 0;
@@ -74,97 +74,127 @@ module rnv_dma_h2m (
     localparam OUT_LAST_CMD = OUT_LAST + 1;
     localparam OUT_W = OUT_LAST_CMD + 1;
 
-    reg                     live_reg;
+    reg                    live_reg;
 
-    reg                     walk_valid_reg;
-    reg [        TAG_W-1:0] walk_tag_reg;
-    reg [        LEN_W-1:0] walk_rem_reg;
-    reg [      CHUNK_W-1:0] walk_chunk_reg;
+    reg  [   NUM_TAGS-1:0] pend_reg;
+    reg  [      TAG_W-1:0] last_pick_reg;
+    reg                    walk_valid_reg;
+    reg  [      TAG_W-1:0] walk_tag_reg;
+    reg  [    CHUNK_W-1:0] walk_chunk_reg;
+    reg                    req_valid_reg;
+    reg                    req_wait_reg;
 
-    reg                     req_valid_reg;
-    reg                     req_wait_reg;
-    reg [        TAG_W-1:0] pend_tag_reg;
-    reg [      CHUNK_W-1:0] pend_chunk_reg;
-    reg [      BEATS_W-1:0] pend_beats_reg;
-    reg                     pend_last_reg;
+    reg                    plan_valid_reg;
+    reg                    plan_started_reg;
+    reg                    plan_err_reg;
+    reg                    plan_has1_reg;
+    reg  [      TAG_W-1:0] plan_tag_reg;
+    reg  [    CHUNK_W-1:0] plan_chunk_reg;
+    reg  [    BEATS_W-1:0] plan_beats_reg;
+    reg                    plan_last_reg;
+    reg  [      ROT_W-1:0] plan_rot_reg;
+    reg  [BEAT_ADDR_W-1:0] plan_addr0_reg;
+    reg  [  AXI_LEN_W-1:0] plan_len0_reg;
+    reg  [BEAT_ADDR_W-1:0] plan_addr1_reg;
+    reg  [  AXI_LEN_W-1:0] plan_len1_reg;
+    reg                    ar_phase_reg;
 
-    reg                     plan_valid_reg;
-    reg                     plan_err_reg;
-    reg                     plan_has1_reg;
-    reg [        TAG_W-1:0] plan_tag_reg;
-    reg [      CHUNK_W-1:0] plan_chunk_reg;
-    reg [      BEATS_W-1:0] plan_beats_reg;
-    reg                     plan_last_reg;
-    reg [        ROT_W-1:0] plan_rot_reg;
-    reg [  BEAT_ADDR_W-1:0] plan_addr0_reg;
-    reg [    AXI_LEN_W-1:0] plan_len0_reg;
-    reg [  BEAT_ADDR_W-1:0] plan_addr1_reg;
-    reg [    AXI_LEN_W-1:0] plan_len1_reg;
-    reg                     ar_phase_reg;
+    reg  [     DATA_W-1:0] hold_reg;
+    reg                    ar_started_reg;
+    reg                    pkt_open_reg;
+    reg                    fill_reg;
+    reg  [    BEATS_W-1:0] out_count_reg;
+    reg                    chunk_err_reg;
+    reg  [      TAG_W-1:0] pkt_tag_reg;
+    reg  [    CHUNK_W-1:0] pkt_chunk_reg;
+    reg  [    BEATS_W-1:0] pkt_beats_reg;
+    reg                    pkt_last_cmd_reg;
+    reg                    err_valid_reg;
+    reg  [      TAG_W-1:0] err_tag_reg;
+    reg  [   NUM_TAGS-1:0] open_reg;
 
-    reg [       DATA_W-1:0] hold_reg;
-    reg                     ar_started_reg;
-    reg                     pkt_open_reg;
-    reg                     fill_reg;
-    reg [      BEATS_W-1:0] out_count_reg;
-    reg                     chunk_err_reg;
-    reg [        TAG_W-1:0] pkt_tag_reg;
-    reg [      CHUNK_W-1:0] pkt_chunk_reg;
-    reg [      BEATS_W-1:0] pkt_beats_reg;
-    reg                     pkt_last_cmd_reg;
-    reg                     err_valid_reg;
-    reg [        TAG_W-1:0] err_tag_reg;
-    reg [`RNV_NUM_TAGS-1:0] open_reg;
+    wire                   info_valid;
 
     // Open the ports once out of reset
     always @(posedge clk) begin
         live_reg <= !rst;
     end
 
-    // Queue accepted Writes
-    wire             cmd_valid;
-    wire             cmd_take;
-    wire [CMD_W-1:0] cmd_data;
-    // Only the handshake of the write queue is used.
-    /* verilator lint_off UNUSEDSIGNAL */
-    wire [CMD_LOG:0] cmd_count;
-    /* verilator lint_on UNUSEDSIGNAL */
+    // Pick the next pending Write, the one whose done waits first
+    wire                pend_any;
+    wire [   TAG_W-1:0] pend_first;
+    wire                pend_above_any;
+    wire [   TAG_W-1:0] pend_above_first;
+    wire [NUM_TAGS-1:0] above_mask;
 
-    rnv_fifo #(
-        .WIDTH    (CMD_W),
-        .DEPTH_LOG(CMD_LOG)
-    ) u_cmd_fifo (
-        .clk      (clk),
-        .rst      (rst),
-        .clear    (ctl_clear),
-        .in_valid (h2m_cmd_valid),
-        .in_ready (h2m_cmd_ready),
-        .in_data  ({h2m_cmd_tag, h2m_cmd_len}),
-        .out_valid(cmd_valid),
-        .out_ready(cmd_take),
-        .out_data (cmd_data),
-        .count    (cmd_count)
+    genvar i;
+    generate
+        for (i = 0; i < NUM_TAGS; i = i + 1) begin : g_above
+            localparam [TAG_W-1:0] BIT_INDEX = i;
+
+            if (i == 0) begin : g_bottom
+                assign above_mask[i] = 1'b0;
+            end else begin : g_compare
+                assign above_mask[i] = (BIT_INDEX > last_pick_reg);
+            end
+        end
+    endgenerate
+
+    rnv_find #(
+        .N    (NUM_TAGS),
+        .IDX_W(TAG_W)
+    ) u_pend_find (
+        .bits (pend_reg),
+        .found(pend_any),
+        .index(pend_first)
     );
 
-    assign cmd_take = cmd_valid && !walk_valid_reg && !ctl_stop;
+    rnv_find #(
+        .N    (NUM_TAGS),
+        .IDX_W(TAG_W)
+    ) u_pend_above_find (
+        .bits (pend_reg & above_mask),
+        .found(pend_above_any),
+        .index(pend_above_first)
+    );
 
-    // Walk the chunks of the current Write
-    wire walk_last = (walk_rem_reg <= CHUNK_BYTES);
-    wire [BEATS_W-1:0] walk_beats = walk_last ? walk_rem_reg[12:5] : CHUNK_BYTES[12:5];
+    wire held_pending = m2h_held_valid && pend_reg[m2h_held_tag];
+    wire [TAG_W-1:0] pick = held_pending ? m2h_held_tag :
+                            pend_above_any ? pend_above_first : pend_first;
+    wire walk_load = pend_any && !walk_valid_reg && !ctl_stop;
+
+    // Keep Writes pending until their walk starts
+    // The pending bit is cleared from the walk register, a cycle after the pick, to keep
+    // the decoder off the finder's path. No pulse can name a tag that is still open.
+    wire [NUM_TAGS-1:0] pend_set = h2m_cmd_valid ? (TAG_ONE << h2m_cmd_tag) : {NUM_TAGS{1'b0}};
+    wire [NUM_TAGS-1:0] pend_clear = walk_valid_reg ? (TAG_ONE << walk_tag_reg) : {NUM_TAGS{1'b0}};
+
+    always @(posedge clk) begin
+        if (rst || ctl_clear) begin
+            pend_reg <= {NUM_TAGS{1'b0}};
+        end else begin
+            pend_reg <= (pend_reg & ~pend_clear) | pend_set;
+        end
+    end
+
+    // Walk the chunks of the current Write until the last one resolves
     wire req_start = walk_valid_reg && !req_valid_reg && !req_wait_reg && !plan_valid_reg &&
                      !ctl_stop;
     wire req_take = req_valid_reg && h2m_res_req_ready;
     wire rsp_take = h2m_res_rsp_valid && req_wait_reg;
+    wire rsp_end = h2m_res_rsp_last || h2m_res_rsp_err;
 
     always @(posedge clk) begin
         if (rst || ctl_clear) begin
             walk_valid_reg <= 1'b0;
             req_valid_reg  <= 1'b0;
             req_wait_reg   <= 1'b0;
+            last_pick_reg  <= {TAG_W{1'b1}};
         end else begin
-            if (cmd_take) begin
+            if (walk_load) begin
                 walk_valid_reg <= 1'b1;
-            end else if (req_take && walk_last) begin
+                last_pick_reg  <= pick;
+            end else if (rsp_take && rsp_end) begin
                 walk_valid_reg <= 1'b0;
             end
 
@@ -183,20 +213,11 @@ module rnv_dma_h2m (
     end
 
     always @(posedge clk) begin
-        if (cmd_take) begin
-            walk_tag_reg   <= cmd_data[CMD_W-1:LEN_W];
-            walk_rem_reg   <= cmd_data[LEN_W-1:0];
+        if (walk_load) begin
+            walk_tag_reg   <= pick;
             walk_chunk_reg <= {CHUNK_W{1'b0}};
-        end else if (req_take) begin
-            walk_rem_reg   <= walk_rem_reg - CHUNK_BYTES;
+        end else if (rsp_take) begin
             walk_chunk_reg <= walk_chunk_reg + 1'b1;
-        end
-
-        if (req_take) begin
-            pend_tag_reg   <= walk_tag_reg;
-            pend_chunk_reg <= walk_chunk_reg;
-            pend_beats_reg <= walk_beats;
-            pend_last_reg  <= walk_last;
         end
     end
 
@@ -207,11 +228,23 @@ module rnv_dma_h2m (
                               {1'b0, h2m_res_rsp_len0} - 1'b1;
     wire [SPAN_W-1:0] span1 = {{(SPAN_W - 5) {1'b0}}, h2m_res_rsp_addr1[4:0]} +
                               {1'b0, h2m_res_rsp_len1} - 1'b1;
+    wire [SPAN_W-1:0] rsp_bytes = {1'b0, h2m_res_rsp_len0} + {1'b0, h2m_res_rsp_len1};
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Hold the resolved chunk until its reads are issued
+    // A chunk without segments goes out as a full chunk of filler.
+    wire [BEATS_W-1:0] rsp_beats = h2m_res_rsp_err ? FILL_BEATS : rsp_bytes[12:5];
+
+    // Start a chunk only with none of ours unsent and room seen on the stream
+    // The start is decided in a cycle where the media buffer shows tready with tvalid low,
+    // and takes effect one cycle later, so that no path runs from tready to the read port.
+    // One chunk at a time keeps at most two reads outstanding.
     wire read_room;
-    wire plan_go = plan_valid_reg && !ctl_stop && read_room;
+    wire chunk_clear = !plan_started_reg && !info_valid && !pkt_open_reg && !fill_reg;
+    wire start_go = plan_valid_reg && chunk_clear && !ctl_stop && m_axis_h2m_tready &&
+                    !m_axis_h2m_tvalid;
+
+    // Hold the resolved chunk until its reads are issued
+    wire plan_go = plan_valid_reg && plan_started_reg && !ctl_stop && read_room;
     wire ar_take = data_ar_valid && data_ar_ready;
     wire fill_push = plan_go && plan_err_reg;
     wire info_push = ar_take || fill_push;
@@ -219,13 +252,20 @@ module rnv_dma_h2m (
 
     always @(posedge clk) begin
         if (rst || ctl_clear) begin
-            plan_valid_reg <= 1'b0;
-            ar_phase_reg   <= 1'b0;
+            plan_valid_reg   <= 1'b0;
+            plan_started_reg <= 1'b0;
+            ar_phase_reg     <= 1'b0;
         end else begin
             if (rsp_take) begin
                 plan_valid_reg <= 1'b1;
             end else if (plan_done) begin
                 plan_valid_reg <= 1'b0;
+            end
+
+            if (start_go) begin
+                plan_started_reg <= 1'b1;
+            end else if (plan_done) begin
+                plan_started_reg <= 1'b0;
             end
 
             if (plan_done) begin
@@ -240,10 +280,10 @@ module rnv_dma_h2m (
         if (rsp_take) begin
             plan_err_reg   <= h2m_res_rsp_err;
             plan_has1_reg  <= (h2m_res_rsp_len1 != {`RNV_SEG_LEN_W{1'b0}});
-            plan_tag_reg   <= pend_tag_reg;
-            plan_chunk_reg <= pend_chunk_reg;
-            plan_beats_reg <= pend_beats_reg;
-            plan_last_reg  <= pend_last_reg;
+            plan_tag_reg   <= walk_tag_reg;
+            plan_chunk_reg <= walk_chunk_reg;
+            plan_beats_reg <= rsp_beats;
+            plan_last_reg  <= rsp_end;
             plan_rot_reg   <= h2m_res_rsp_addr0[4:2];
             plan_addr0_reg <= h2m_res_rsp_addr0[`RNV_ADDR_W-1:5];
             plan_len0_reg  <= span0[12:5];
@@ -257,7 +297,6 @@ module rnv_dma_h2m (
     assign data_ar_len   = ar_phase_reg ? plan_len1_reg : plan_len0_reg;
 
     // Remember each read to realign its data
-    wire info_valid;
     wire info_pop;
     wire [INFO_W-1:0] info;
     wire [INFO_W-1:0] info_in = {
@@ -420,28 +459,25 @@ module rnv_dma_h2m (
     assign m_axis_h2m_tlast = axis_beat[OUT_LAST];
 
     // Track open Writes
-    wire open_set = h2m_cmd_valid && h2m_cmd_ready;
     wire open_clear = m_axis_h2m_tvalid && m_axis_h2m_tready && m_axis_h2m_tlast &&
                       axis_beat[OUT_LAST_CMD];
 
     always @(posedge clk) begin
         if (rst || ctl_clear) begin
-            open_reg <= {`RNV_NUM_TAGS{1'b0}};
+            open_reg <= {NUM_TAGS{1'b0}};
         end else begin
             if (open_clear) begin
                 open_reg[m_axis_h2m_tid] <= 1'b0;
             end
-            if (open_set) begin
+            if (h2m_cmd_valid) begin
                 open_reg[h2m_cmd_tag] <= 1'b1;
             end
         end
     end
 
-    // A Write is reported open from the cycle it is offered, so that a done the media
-    // gives right after accepting the command is held until its data has left.
-    wire [`RNV_NUM_TAGS-1:0] offer = {{(`RNV_NUM_TAGS - 1) {1'b0}}, h2m_cmd_valid} << h2m_cmd_tag;
-
-    assign h2m_open = open_reg | offer;
+    // A Write is reported open in the cycle of its start pulse already, so that a done
+    // offered at once is held until its data has left.
+    assign h2m_open = open_reg | pend_set;
     assign h2m_err_valid = err_valid_reg;
     assign h2m_err_tag = err_tag_reg;
     assign h2m_res_req_valid = req_valid_reg;

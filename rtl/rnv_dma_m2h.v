@@ -38,6 +38,10 @@ module rnv_dma_m2h (
     output wire                      m2h_w_last,
     input  wire [ `RNV_WR_CNT_W-1:0] wr_issue_count,
     input  wire [ `RNV_NUM_TAGS-1:0] h2m_open,
+    input  wire                      media_acc_valid,
+    input  wire [    `RNV_TAG_W-1:0] media_acc_tag,
+    output wire                      m2h_held_valid,
+    output wire [    `RNV_TAG_W-1:0] m2h_held_tag,
     output wire                      done_valid,
     input  wire                      done_ready,
     output wire [    `RNV_TAG_W-1:0] done_tag,
@@ -45,9 +49,12 @@ module rnv_dma_m2h (
     output wire [ `RNV_WR_CNT_W-1:0] done_fence,
     output wire                      ftl_err_valid,
     output wire [    `RNV_TAG_W-1:0] ftl_err_tag,
+    output wire                      ftl_evt_valid,
+    output wire [    `RNV_TAG_W-1:0] ftl_evt_tag,
     output wire                      m2h_idle
 );
 
+    localparam NUM_TAGS = `RNV_NUM_TAGS;
     localparam TAG_W = `RNV_TAG_W;
     localparam CHUNK_W = `RNV_CHUNK_W;
     localparam DATA_W = `RNV_DATA_W;
@@ -60,7 +67,8 @@ module rnv_dma_m2h (
     localparam BEATS_W = 8;
     localparam ROT_W = 3;
     localparam MARK_W = 4;
-    localparam IN_W = DATA_W + TAG_W + CHUNK_W + 1;
+    localparam IN_W = DATA_W + TAG_W + CHUNK_W + 2;
+    localparam [NUM_TAGS-1:0] TAG_ONE = {{(NUM_TAGS - 1) {1'b0}}, 1'b1};
 
     // Packet states
     localparam [1:0] ST_IDLE = 2'd0;
@@ -94,8 +102,11 @@ module rnv_dma_m2h (
     reg [     STRB_W-1:0] w_strb_reg;
     reg                   w_last_reg;
     reg                   err_valid_reg;
+    reg                   stray_valid_reg;
 
+    reg [   NUM_TAGS-1:0] at_ftl_reg;
     reg                   port_open_reg;
+    reg [      TAG_W-1:0] port_tag_reg;
     reg [     MARK_W-1:0] in_count_reg;
     reg [     MARK_W-1:0] covered_reg;
     reg                   pass_reg;
@@ -108,15 +119,28 @@ module rnv_dma_m2h (
     reg [      TAG_W-1:0] done_tag_reg;
     reg [   STATUS_W-1:0] done_status_reg;
     reg [      CNT_W-1:0] done_fence_reg;
+    reg                   done_stray_reg;
+    reg [      TAG_W-1:0] done_stray_tag_reg;
+    reg                   wait_open_reg;
+    reg [      TAG_W-1:0] wait_tag_reg;
 
     // Open the ports once out of reset
     always @(posedge clk) begin
         live_reg <= !rst;
     end
 
+    // Check the tag of a first beat at the port
+    // A done of the same tag taken in that cycle wins, and the packet counts as arriving
+    // after it.
+    wire port_take = s_axis_m2h_tvalid && s_axis_m2h_tready;
+    wire port_first = port_take && !port_open_reg;
+    wire done_take = s_media_done_valid && s_media_done_ready;
+    wire port_drop = !at_ftl_reg[s_axis_m2h_tid] ||
+                     (done_take && (s_media_done_tag == s_axis_m2h_tid));
+
     // Take packets through one skid buffer
-    wire            head_valid;
-    wire            head_ready;
+    wire head_valid;
+    wire head_ready;
     wire [IN_W-1:0] head;
 
     rnv_skid #(
@@ -127,7 +151,7 @@ module rnv_dma_m2h (
         .clear  (ctl_clear),
         .s_valid(s_axis_m2h_tvalid),
         .s_ready(s_axis_m2h_tready),
-        .s_data ({s_axis_m2h_tlast, s_axis_m2h_tuser, s_axis_m2h_tid, s_axis_m2h_tdata}),
+        .s_data ({port_drop, s_axis_m2h_tlast, s_axis_m2h_tuser, s_axis_m2h_tid, s_axis_m2h_tdata}),
         .m_valid(head_valid),
         .m_ready(head_ready),
         .m_data (head)
@@ -136,8 +160,8 @@ module rnv_dma_m2h (
     wire [DATA_W-1:0] head_data = head[DATA_W-1:0];
     wire [TAG_W-1:0] head_tid = head[DATA_W+:TAG_W];
     wire [CHUNK_W-1:0] head_chunk = head[DATA_W+TAG_W+:CHUNK_W];
-    wire head_last = head[IN_W-1];
-    wire port_take = s_axis_m2h_tvalid && s_axis_m2h_tready;
+    wire head_last = head[IN_W-2];
+    wire head_drop = head[IN_W-1];
     wire head_take = head_valid && head_ready;
 
     // Size the bursts of a resolved chunk
@@ -175,26 +199,29 @@ module rnv_dma_m2h (
 
     always @(posedge clk) begin
         if (rst || ctl_clear) begin
-            state_reg     <= ST_IDLE;
-            req_sent_reg  <= 1'b0;
-            aw0_done_reg  <= 1'b0;
-            aw1_done_reg  <= 1'b0;
-            has1_reg      <= 1'b0;
-            burst_reg     <= 1'b0;
-            w_done_reg    <= 1'b0;
-            in_ended_reg  <= 1'b0;
-            prev_took_reg <= 1'b0;
-            err_sent_reg  <= 1'b0;
-            beat_reg      <= {BEATS_W{1'b0}};
-            err_valid_reg <= 1'b0;
+            state_reg       <= ST_IDLE;
+            req_sent_reg    <= 1'b0;
+            aw0_done_reg    <= 1'b0;
+            aw1_done_reg    <= 1'b0;
+            has1_reg        <= 1'b0;
+            burst_reg       <= 1'b0;
+            w_done_reg      <= 1'b0;
+            in_ended_reg    <= 1'b0;
+            prev_took_reg   <= 1'b0;
+            err_sent_reg    <= 1'b0;
+            beat_reg        <= {BEATS_W{1'b0}};
+            err_valid_reg   <= 1'b0;
+            stray_valid_reg <= 1'b0;
         end else begin
-            err_valid_reg <= 1'b0;
+            err_valid_reg   <= 1'b0;
+            stray_valid_reg <= 1'b0;
 
             case (state_reg)
                 ST_IDLE: begin
                     if (head_valid) begin
-                        state_reg    <= ctl_stop ? ST_DROP : ST_RESOLVE;
-                        err_sent_reg <= 1'b0;
+                        state_reg       <= (ctl_stop || head_drop) ? ST_DROP : ST_RESOLVE;
+                        stray_valid_reg <= head_drop && !ctl_stop;
+                        err_sent_reg    <= 1'b0;
                     end
                 end
 
@@ -347,12 +374,37 @@ module rnv_dma_m2h (
         end
     end
 
-    // Check the open Writes a cycle ahead, so that no path runs from the done port back to
-    // its ready.
+    always @(posedge clk) begin
+        if (port_first) begin
+            port_tag_reg <= s_axis_m2h_tid;
+        end
+    end
+
+    // Follow the tags at the FTL
+    // A command accepted in the cycle of a done of its tag stays at the FTL.
+    wire [NUM_TAGS-1:0] acc_set = media_acc_valid ? (TAG_ONE << media_acc_tag) : {NUM_TAGS{1'b0}};
+    wire [NUM_TAGS-1:0] done_clear = done_take ? (TAG_ONE << s_media_done_tag) : {NUM_TAGS{1'b0}};
+
+    always @(posedge clk) begin
+        if (rst || ctl_clear) begin
+            at_ftl_reg <= {NUM_TAGS{1'b0}};
+        end else begin
+            at_ftl_reg <= (at_ftl_reg & ~done_clear) | acc_set;
+        end
+    end
+
+    // Check the open Writes and the packet open at the port a cycle ahead, so that no path
+    // runs from the done port back to its ready.
+    wire port_open_next = port_take ? !s_axis_m2h_tlast : port_open_reg;
+    wire [TAG_W-1:0] port_tag_next = port_first ? s_axis_m2h_tid : port_tag_reg;
+    wire port_hit_next = port_open_next && (port_tag_next == s_media_done_tag);
+    wire done_wait = s_media_done_valid && !done_take;
+
     wire [MARK_W-1:0] mark_now = in_count_reg + {{(MARK_W - 1) {1'b0}}, port_take};
-    wire done_take = s_media_done_valid && s_media_done_ready;
     wire out_free = !done_valid_reg || done_ready;
     wire held_covered = held_covered_reg || (covered_reg == held_mark_reg);
+    wire done_kept = done_take && !ctl_stop && at_ftl_reg[s_media_done_tag];
+    wire done_stray = done_take && !ctl_stop && !at_ftl_reg[s_media_done_tag];
 
     // Keep every done back while the second burst lacks its address. The last stream beat
     // leaves the skid in the first burst, yet its upper bytes (or, after an early tlast, the
@@ -360,18 +412,21 @@ module rnv_dma_m2h (
     wire aw_owed = in_stream && aw0_done_reg && has1_reg && !aw1_done_reg;
     wire held_go = held_valid_reg && held_covered && !h2m_open[held_tag_reg] && out_free &&
                    !ctl_stop && !aw_owed;
-    wire bypass_go = done_take && !ctl_stop && (covered_reg == mark_now) && out_free && !aw_owed;
-    wire hold_new = done_take && !ctl_stop && !bypass_go;
+    wire bypass_go = done_kept && (covered_reg == mark_now) && out_free && !aw_owed;
+    wire hold_new = done_kept && !bypass_go;
 
-    assign s_media_done_ready = live_reg && !held_valid_reg && (ctl_stop || pass_reg);
+    assign s_media_done_ready = live_reg && !held_valid_reg &&
+                                (ctl_stop || (pass_reg && !done_stray_reg));
 
     always @(posedge clk) begin
         if (rst || ctl_clear) begin
             pass_reg       <= 1'b0;
+            wait_open_reg  <= 1'b0;
             held_valid_reg <= 1'b0;
             done_valid_reg <= 1'b0;
         end else begin
-            pass_reg <= s_media_done_valid && !done_take && !h2m_open[s_media_done_tag];
+            pass_reg      <= done_wait && !h2m_open[s_media_done_tag] && !port_hit_next;
+            wait_open_reg <= done_wait && h2m_open[s_media_done_tag] && !ctl_stop;
 
             if (hold_new) begin
                 held_valid_reg <= 1'b1;
@@ -388,6 +443,10 @@ module rnv_dma_m2h (
     end
 
     always @(posedge clk) begin
+        if (s_media_done_valid) begin
+            wait_tag_reg <= s_media_done_tag;
+        end
+
         if (hold_new) begin
             held_tag_reg     <= s_media_done_tag;
             held_status_reg  <= s_media_done_status;
@@ -408,6 +467,27 @@ module rnv_dma_m2h (
         end
     end
 
+    // Report FTL faults
+    // A done for a tag not at the FTL is logged from its own register, in the first cycle
+    // without a packet fault, and the done port stays closed until then.
+    wire pkt_evt = err_valid_reg || stray_valid_reg;
+
+    always @(posedge clk) begin
+        if (rst || ctl_clear) begin
+            done_stray_reg <= 1'b0;
+        end else if (done_stray) begin
+            done_stray_reg <= 1'b1;
+        end else if (!pkt_evt && !ctl_stop) begin
+            done_stray_reg <= 1'b0;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (done_stray) begin
+            done_stray_tag_reg <= s_media_done_tag;
+        end
+    end
+
     // Drive outputs
     assign m2h_res_req_valid = in_resolve && !req_sent_reg;
     assign m2h_res_req_tag = head_tid;
@@ -424,8 +504,12 @@ module rnv_dma_m2h (
     assign done_tag = done_tag_reg;
     assign done_status = done_status_reg;
     assign done_fence = done_fence_reg;
-    assign ftl_err_valid = err_valid_reg;
+    assign m2h_held_valid = wait_open_reg;
+    assign m2h_held_tag = wait_tag_reg;
+    assign ftl_err_valid = err_valid_reg && !ctl_stop;
     assign ftl_err_tag = cur_tag_reg;
+    assign ftl_evt_valid = (pkt_evt || done_stray_reg) && !ctl_stop;
+    assign ftl_evt_tag = pkt_evt ? cur_tag_reg : done_stray_tag_reg;
     assign m2h_idle = in_idle && !head_valid && !port_open_reg && !w_valid_reg;
 
 endmodule

@@ -7,14 +7,18 @@ module rnv_dma_h2m_checker (
     input logic                       ctl_clear,
     input logic                       ctl_stop,
     input logic                       h2m_cmd_valid,
-    input logic                       h2m_cmd_ready,
     input logic [    `RNV_TAG_W-1:0]  h2m_cmd_tag,
-    input logic [    `RNV_LEN_W-1:0]  h2m_cmd_len,
+    input logic                       m2h_held_valid,
+    input logic [    `RNV_TAG_W-1:0]  m2h_held_tag,
     input logic                       h2m_res_req_valid,
     input logic                       h2m_res_req_ready,
     input logic [    `RNV_TAG_W-1:0]  h2m_res_req_tag,
     input logic [  `RNV_CHUNK_W-1:0]  h2m_res_req_chunk,
     input logic                       h2m_res_rsp_valid,
+    input logic                       h2m_res_rsp_err,
+    input logic                       h2m_res_rsp_last,
+    input logic [`RNV_SEG_LEN_W-1:0]  h2m_res_rsp_len0,
+    input logic [`RNV_SEG_LEN_W-1:0]  h2m_res_rsp_len1,
     input logic                       data_ar_valid,
     input logic                       data_ar_ready,
     input logic [   `RNV_ADDR_W-1:0]  data_ar_addr,
@@ -29,10 +33,15 @@ module rnv_dma_h2m_checker (
     input logic [    `RNV_TAG_W-1:0]  m_axis_h2m_tid,
     input logic [    `RNV_CHUNK_W:0]  m_axis_h2m_tuser,
     input logic                       m_axis_h2m_tlast,
+    input logic [ `RNV_NUM_TAGS-1:0]  h2m_open,
     input logic [ `RNV_NUM_TAGS-1:0]  open_reg,
+    input logic [ `RNV_NUM_TAGS-1:0]  pend_reg,
+    input logic                       walk_load,
+    input logic [    `RNV_TAG_W-1:0]  pick,
+    input logic                       plan_started_reg,
     input logic                       h2m_err_valid,
     input logic                       h2m_idle,
-    input logic [                4:0] reads_count,
+    input logic [                1:0] reads_count,
     input logic                       info_push,
     input logic                       read_room,
     input logic                       r_take,
@@ -41,29 +50,36 @@ module rnv_dma_h2m_checker (
     input logic                       pkt_open_reg
 );
 
-    localparam logic [17:0] CHUNK_BYTES = 18'd4096;
-
     logic [                 5:0] reads_out;
     logic                        req_out;
-    logic [  `RNV_LEN_W-1:0]     cmd_len     [`RNV_NUM_TAGS];
-    logic [`RNV_CHUNK_W-1:0]     next_chunk  [`RNV_NUM_TAGS];
+    logic [ `RNV_NUM_TAGS-1:0]   started;
+    logic                        walk_open;
+    logic [    `RNV_TAG_W-1:0]   walk_tag;
+    logic [  `RNV_CHUNK_W-1:0]   walk_chunk;
     logic [                 8:0] beat_index;
-    logic [                 8:0] packet_beats;
-    logic [                17:0] chunk_rest;
+    logic [    `RNV_TAG_W-1:0]   chunk_tag   [$];
+    logic [  `RNV_CHUNK_W-1:0]   chunk_index [$];
+    logic [                 8:0] chunk_beats [$];
+    logic                        chunk_last  [$];
+    logic                        chunk_known;
+    logic [                 1:0] chunks_unsent;
     logic                        ar_take;
     logic                        r_end;
     logic                        axis_take;
-    logic                        last_chunk;
+    logic                        chunk_start;
+    logic                        started_before;
+    logic [                13:0] rsp_bytes;
 
-    assign ar_take      = data_ar_valid && data_ar_ready;
-    assign r_end        = data_r_valid && data_r_ready && data_r_last;
-    assign axis_take    = m_axis_h2m_tvalid && m_axis_h2m_tready;
-    assign chunk_rest   = cmd_len[m_axis_h2m_tid] - {1'b0, m_axis_h2m_tuser[4:0], 12'h000};
-    assign packet_beats = (chunk_rest >= CHUNK_BYTES) ? 9'd128 : 9'(chunk_rest >> 5);
-    assign last_chunk   = chunk_rest <= CHUNK_BYTES;
+    assign ar_take     = data_ar_valid && data_ar_ready;
+    assign r_end       = data_r_valid && data_r_ready && data_r_last;
+    assign axis_take   = m_axis_h2m_tvalid && m_axis_h2m_tready;
+    assign chunk_known = chunk_tag.size() != 0;
+    assign chunk_start = plan_started_reg && !started_before;
+    assign rsp_bytes   = 14'(h2m_res_rsp_len0) + 14'(h2m_res_rsp_len1);
 
     // Count reads, requests and packet beats
     always_ff @(posedge clk) begin
+        started_before <= plan_started_reg && !rst && !ctl_clear;
         if (rst || ctl_clear) begin
             reads_out  <= '0;
             req_out    <= 1'b0;
@@ -81,22 +97,51 @@ module rnv_dma_h2m_checker (
         end
     end
 
-    // Record each Write and follow its chunks
+    // Follow starts, the walk of the started Write and the chunks it resolved
     always_ff @(posedge clk) begin
-        if (!rst && h2m_cmd_valid && h2m_cmd_ready) begin
-            cmd_len[h2m_cmd_tag]    <= h2m_cmd_len;
-            next_chunk[h2m_cmd_tag] <= '0;
-        end
-        if (!rst && axis_take && m_axis_h2m_tlast) begin
-            next_chunk[m_axis_h2m_tid] <= next_chunk[m_axis_h2m_tid] + 1'b1;
+        if (rst || ctl_clear) begin
+            started       <= '0;
+            walk_open     <= 1'b0;
+            chunks_unsent <= '0;
+            chunk_tag.delete();
+            chunk_index.delete();
+            chunk_beats.delete();
+            chunk_last.delete();
+        end else begin
+            if (h2m_cmd_valid) begin
+                started[h2m_cmd_tag] <= 1'b0;
+            end
+            if (walk_load) begin
+                started[pick] <= 1'b1;
+                walk_open     <= 1'b1;
+                walk_tag      <= pick;
+                walk_chunk    <= '0;
+            end
+            if (h2m_res_rsp_valid && req_out) begin
+                walk_chunk <= walk_chunk + 1'b1;
+                if (h2m_res_rsp_last || h2m_res_rsp_err) begin
+                    walk_open <= 1'b0;
+                end
+                chunk_tag.push_back(walk_tag);
+                chunk_index.push_back(walk_chunk);
+                chunk_beats.push_back(h2m_res_rsp_err ? 9'd128 : 9'(rsp_bytes >> 5));
+                chunk_last.push_back(h2m_res_rsp_last || h2m_res_rsp_err);
+            end
+            chunks_unsent <= chunks_unsent + 2'(chunk_start) - 2'(axis_take && m_axis_h2m_tlast);
+            if (axis_take && m_axis_h2m_tlast && chunk_known) begin
+                void'(chunk_tag.pop_front());
+                void'(chunk_index.pop_front());
+                void'(chunk_beats.pop_front());
+                void'(chunk_last.pop_front());
+            end
         end
     end
 
     // Outputs quiet in reset
     a_reset_quiet :
     assert property (@(posedge clk) rst && $past(rst) |->
-        !h2m_cmd_ready && !h2m_res_req_valid && !data_ar_valid && !data_r_ready &&
-        !m_axis_h2m_tvalid && !h2m_err_valid);
+        !h2m_res_req_valid && !data_ar_valid && !data_r_ready && !m_axis_h2m_tvalid &&
+        !h2m_err_valid);
 
     // Handshakes hold until taken
     a_axis_stable :
@@ -120,7 +165,7 @@ module rnv_dma_h2m_checker (
     assert property (@(posedge clk) disable iff (rst)
         ctl_stop |-> !data_ar_valid);
 
-    // Reads stay inside one page and at most 16 are outstanding
+    // Reads stay inside one page, and one chunk keeps at most two outstanding
     a_ar_page :
     assert property (@(posedge clk) disable iff (rst)
         data_ar_valid |-> data_ar_addr[4:0] == 5'd0 &&
@@ -128,7 +173,7 @@ module rnv_dma_h2m_checker (
 
     a_reads_limit :
     assert property (@(posedge clk) disable iff (rst || ctl_clear)
-        reads_out <= 6'd16 && (!ar_take || reads_out < 6'd16));
+        reads_out <= 6'd2 && (!ar_take || reads_out < 6'd2));
 
     a_r_expected :
     assert property (@(posedge clk) disable iff (rst || ctl_clear)
@@ -141,34 +186,73 @@ module rnv_dma_h2m_checker (
 
     a_info_pop :
     assert property (@(posedge clk) disable iff (rst || ctl_clear)
-        r_take |-> reads_count != 5'd0);
+        r_take |-> reads_count != 2'd0);
 
     // Resolution responses answer a request
     a_rsp_asked :
     assert property (@(posedge clk) disable iff (rst || ctl_clear)
         h2m_res_rsp_valid |-> req_out);
 
-    // Open Writes: set once, every beat from an open Write, cleared at the last chunk
+    // Pending Writes are open, a pulse names a closed tag, and each pulse starts once
+    a_pend_open :
+    assert property (@(posedge clk) disable iff (rst || ctl_clear)
+        (pend_reg & ~open_reg) == '0);
+
     a_open_set :
     assert property (@(posedge clk) disable iff (rst || ctl_clear)
-        h2m_cmd_valid && h2m_cmd_ready |-> !open_reg[h2m_cmd_tag]);
+        h2m_cmd_valid |-> !open_reg[h2m_cmd_tag]);
 
+    a_open_now :
+    assert property (@(posedge clk) disable iff (rst || ctl_clear)
+        h2m_cmd_valid |-> h2m_open[h2m_cmd_tag] && !pend_reg[h2m_cmd_tag]);
+
+    a_start_pending :
+    assert property (@(posedge clk) disable iff (rst || ctl_clear)
+        walk_load |-> pend_reg[pick] && !started[pick] && !walk_open && !ctl_stop);
+
+    a_start_held :
+    assert property (@(posedge clk) disable iff (rst || ctl_clear)
+        walk_load && m2h_held_valid && pend_reg[m2h_held_tag] |-> pick == m2h_held_tag);
+
+    // Requests follow the chunks of the started Write in order
+    a_req_walk :
+    assert property (@(posedge clk) disable iff (rst || ctl_clear)
+        h2m_res_req_valid |-> walk_open && h2m_res_req_tag == walk_tag &&
+        h2m_res_req_chunk == walk_chunk);
+
+    // A chunk starts only with none unsent and after room was shown on the stream
+    a_one_chunk :
+    assert property (@(posedge clk) disable iff (rst || ctl_clear)
+        chunks_unsent <= 2'd1);
+
+    a_start_room :
+    assert property (@(posedge clk) disable iff (rst || ctl_clear)
+        chunk_start |-> $past(m_axis_h2m_tready && !m_axis_h2m_tvalid && !ctl_stop) &&
+        chunks_unsent == 2'd0);
+
+    a_read_in_chunk :
+    assert property (@(posedge clk) disable iff (rst || ctl_clear)
+        ar_take |-> chunks_unsent == 2'd1 || chunk_start);
+
+    // Every beat from an open Write, each packet as resolved, cleared at the last chunk
     a_open_beat :
     assert property (@(posedge clk) disable iff (rst || ctl_clear)
         m_axis_h2m_tvalid |-> open_reg[m_axis_h2m_tid]);
 
-    a_open_clear :
+    a_packet_known :
     assert property (@(posedge clk) disable iff (rst || ctl_clear)
-        axis_take && m_axis_h2m_tlast |=> open_reg[$past(m_axis_h2m_tid)] != $past(last_chunk));
-
-    // Chunks in order, each with its own length
-    a_chunk_order :
-    assert property (@(posedge clk) disable iff (rst || ctl_clear)
-        m_axis_h2m_tvalid |-> m_axis_h2m_tuser[4:0] == next_chunk[m_axis_h2m_tid]);
+        m_axis_h2m_tvalid |-> chunk_known && m_axis_h2m_tid == chunk_tag[0] &&
+        m_axis_h2m_tuser[4:0] == chunk_index[0]);
 
     a_packet_length :
     assert property (@(posedge clk) disable iff (rst || ctl_clear)
-        m_axis_h2m_tvalid |-> m_axis_h2m_tlast == (beat_index + 1'b1 == packet_beats));
+        m_axis_h2m_tvalid && chunk_known |->
+        m_axis_h2m_tlast == (beat_index + 1'b1 == chunk_beats[0]));
+
+    a_open_clear :
+    assert property (@(posedge clk) disable iff (rst || ctl_clear)
+        axis_take && m_axis_h2m_tlast && chunk_known |=>
+        open_reg[$past(m_axis_h2m_tid)] != $past(chunk_last[0]));
 
     // No packet starts during a controller reset
     a_stop_no_start :

@@ -36,13 +36,24 @@ module rnv_dma_m2h_checker (
     input logic [   `RNV_STRB_W-1:0]  m2h_w_strb,
     input logic                       m2h_w_last,
     input logic [ `RNV_NUM_TAGS-1:0]  h2m_open,
+    input logic                       media_acc_valid,
+    input logic [    `RNV_TAG_W-1:0]  media_acc_tag,
+    input logic                       m2h_held_valid,
+    input logic [    `RNV_TAG_W-1:0]  m2h_held_tag,
     input logic                       done_valid,
     input logic                       done_ready,
     input logic [    `RNV_TAG_W-1:0]  done_tag,
     input logic [ `RNV_STATUS_W-1:0]  done_status,
     input logic [ `RNV_WR_CNT_W-1:0]  done_fence,
     input logic                       ftl_err_valid,
-    input logic                       m2h_idle
+    input logic [    `RNV_TAG_W-1:0]  ftl_err_tag,
+    input logic                       ftl_evt_valid,
+    input logic [    `RNV_TAG_W-1:0]  ftl_evt_tag,
+    input logic                       m2h_idle,
+    input logic [ `RNV_NUM_TAGS-1:0]  at_ftl_reg,
+    input logic                       in_idle,
+    input logic                       head_valid,
+    input logic                       done_stray_reg
 );
 
     logic [`RNV_ADDR_W-1:0]    seg_lo      [2];
@@ -122,7 +133,7 @@ module rnv_dma_m2h_checker (
     a_reset_quiet :
     assert property (@(posedge clk) rst && $past(rst) |->
         !s_axis_m2h_tready && !s_media_done_ready && !m2h_res_req_valid && !m2h_aw_valid &&
-        !m2h_w_valid && !done_valid && !ftl_err_valid);
+        !m2h_w_valid && !done_valid && !ftl_err_valid && !ftl_evt_valid && !m2h_held_valid);
 
     // Handshakes hold until taken
     a_req_stable :
@@ -217,6 +228,131 @@ module rnv_dma_m2h_checker (
     a_no_write_after_done :
     assert property (@(posedge clk) disable iff (rst || ctl_clear)
         m2h_aw_valid && m2h_aw_ready |-> !done_left[m2h_aw_tag]);
+
+    // Tags at the FTL, the packet open at the port, and the drop decision of each packet
+    logic [`RNV_NUM_TAGS-1:0] ftl_model;
+    logic [   `RNV_TAG_W-1:0] port_tag;
+    logic                     drop_queue [$];
+    logic                     cur_drop;
+    logic                     cur_known;
+    int                       cur_errs;
+    int                       forward_owed [`RNV_NUM_TAGS];
+    logic                     done_take;
+    logic                     first_beat;
+    logic                     same_cycle;
+    logic                     drop_known;
+
+    assign drop_known = drop_queue.size() != 0;
+    assign done_take  = s_media_done_valid && s_media_done_ready;
+    assign first_beat = port_take && !port_in_packet;
+    assign same_cycle = done_take && s_media_done_tag == s_axis_m2h_tid;
+
+    always @(posedge clk) begin
+        if (rst || ctl_clear) begin
+            ftl_model <= '0;
+            cur_known <= 1'b0;
+            cur_drop  <= 1'b0;
+            cur_errs  <= 0;
+            drop_queue.delete();
+        end else begin
+            // A command accepted in the cycle of a done of its tag stays at the FTL
+            if (done_take) begin
+                ftl_model[s_media_done_tag] <= 1'b0;
+            end
+            if (media_acc_valid) begin
+                ftl_model[media_acc_tag] <= 1'b1;
+            end
+            if (first_beat) begin
+                port_tag <= s_axis_m2h_tid;
+                drop_queue.push_back(!ftl_model[s_axis_m2h_tid] || same_cycle);
+            end
+            if (in_idle && head_valid) begin
+                cur_known <= drop_known;
+                if (drop_known) begin
+                    cur_drop <= drop_queue.pop_front();
+                end
+                cur_errs <= 0;
+            end else if (ftl_err_valid) begin
+                cur_errs <= cur_errs + 1;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        for (int t = 0; t < `RNV_NUM_TAGS; t++) begin
+            if (rst || ctl_clear) begin
+                forward_owed[t] <= 0;
+            end else begin
+                forward_owed[t] <= forward_owed[t] +
+                    int'(done_take && !ctl_stop && ftl_model[t] && int'(s_media_done_tag) == t) -
+                    int'(done_valid && done_ready && int'(done_tag) == t);
+            end
+        end
+    end
+
+    // Expect the done held for an open Write to show from the next cycle
+    logic                  held_expect;
+    logic [`RNV_TAG_W-1:0] held_expect_tag;
+
+    always @(posedge clk) begin
+        if (rst || ctl_clear) begin
+            held_expect <= 1'b0;
+        end else begin
+            held_expect     <= s_media_done_valid && !done_take && !ctl_stop &&
+                               h2m_open[s_media_done_tag];
+            held_expect_tag <= s_media_done_tag;
+        end
+    end
+
+    a_at_ftl_model :
+    assert property (@(posedge clk) disable iff (rst || ctl_clear)
+        at_ftl_reg == ftl_model);
+
+    // Every first beat reaches the packet state machine in order
+    a_drop_known :
+    assert property (@(posedge clk) disable iff (rst || ctl_clear)
+        in_idle && head_valid |-> drop_known);
+
+    // No address, and so no data, for a packet dropped at the port
+    a_no_aw_dropped :
+    assert property (@(posedge clk) disable iff (rst || ctl_clear)
+        m2h_aw_valid |-> cur_known && !cur_drop);
+
+    a_no_request_dropped :
+    assert property (@(posedge clk) disable iff (rst || ctl_clear)
+        m2h_res_req_valid |-> cur_known && !cur_drop);
+
+    // A done waits while a packet of its tag is open at the port
+    a_done_packet_closed :
+    assert property (@(posedge clk) disable iff (rst || ctl_clear)
+        done_take |-> !(port_in_packet && port_tag == s_media_done_tag));
+
+    // Only dones of tags at the FTL are passed on
+    a_done_owed :
+    assert property (@(posedge clk) disable iff (rst || ctl_clear)
+        done_valid |-> forward_owed[done_tag] > 0);
+
+    a_done_stray_logged :
+    assert property (@(posedge clk) disable iff (rst || ctl_clear)
+        done_take && !ctl_stop && !ftl_model[s_media_done_tag] |=> done_stray_reg);
+
+    // Faults: the error bit only for a packet at the FTL and once, each one logged, none
+    // while stopped
+    a_err_at_ftl :
+    assert property (@(posedge clk) disable iff (rst || ctl_clear)
+        ftl_err_valid |-> cur_known && !cur_drop && cur_errs == 0);
+
+    a_err_logged :
+    assert property (@(posedge clk) disable iff (rst || ctl_clear)
+        ftl_err_valid |-> ftl_evt_valid && ftl_evt_tag == ftl_err_tag);
+
+    a_quiet_stop :
+    assert property (@(posedge clk) disable iff (rst)
+        ctl_stop |-> !ftl_err_valid && !ftl_evt_valid);
+
+    a_held_shown :
+    assert property (@(posedge clk) disable iff (rst || ctl_clear)
+        m2h_held_valid == held_expect && (!held_expect || m2h_held_tag == held_expect_tag));
 
     // Idle only with every burst finished
     a_idle :
