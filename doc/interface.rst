@@ -182,7 +182,8 @@ Tags at the FTL
 
 A tag is at the FTL from the cycle after its media command transfer until its
 done is accepted. A packet is checked in the cycle its first beat is accepted; when
-a done of the same tag is accepted in that cycle, the packet is dropped. A done that
+a done of the same tag is accepted in that cycle, the packet counts as arriving
+after the done and is dropped as one naming a tag not at the FTL. A done that
 names a tag not at the FTL is accepted and dropped, and logs FTL_PROTOCOL with the
 tag. A dropped done or packet that names a tag not at the FTL changes no command's
 completion. A packet dropped for a tag at the FTL (a Write, or a chunk outside the

@@ -186,6 +186,7 @@ module rnv_top (
 
     // Tag reservation
     wire [2:0]                              rsv_avail;
+    wire [2:0]                              rsv_avail_io;
     wire                                    rsv_valid;
     wire [2:0]                              rsv_count;
     wire                                    unrsv_valid;
@@ -266,9 +267,15 @@ module rnv_top (
     wire                                    disp_valid;
     wire                                    disp_ready;
     wire [`RNV_TAG_W-1:0]                   disp_tag;
+    wire [`RNV_CLASS_W-1:0]                 disp_class;
+    wire                                    prp_list_done;
+    wire                                    prp_slot_free;
     wire                                    prp_cmd_req_valid;
     wire                                    prp_cmd_req_ready;
     wire [`RNV_TAG_W:0]                     prp_cmd_req_addr;
+    wire                                    prp_cmd_req_write;
+    wire [`RNV_LANE_W-1:0]                  prp_cmd_req_lane;
+    wire [63:0]                             prp_cmd_req_wdata;
     wire                                    prp_cmd_rsp_valid;
     wire [`RNV_DATA_W-1:0]                  prp_cmd_rsp_data;
     wire                                    ttw_valid;
@@ -277,6 +284,7 @@ module rnv_top (
     wire [`RNV_LEN_W-1:0]                   ttw_len;
     wire [`RNV_SLOT_W-1:0]                  ttw_slot;
     wire                                    ttw_slot_valid;
+    wire                                    ttw_write;
     wire                                    ttr_req_valid;
     wire                                    ttr_req_ready;
     wire [`RNV_TAG_W-1:0]                   ttr_req_tag;
@@ -284,14 +292,17 @@ module rnv_top (
     wire [`RNV_LEN_W-1:0]                   ttr_rsp_len;
     wire [`RNV_SLOT_W-1:0]                  ttr_rsp_slot;
     wire                                    ttr_rsp_slot_valid;
+    wire                                    ttr_rsp_write;
     wire                                    rej_valid;
     wire                                    rej_ready;
     wire [`RNV_TAG_W-1:0]                   rej_tag;
     wire [`RNV_STATUS_W-1:0]                rej_status;
     wire                                    h2m_cmd_valid;
-    wire                                    h2m_cmd_ready;
     wire [`RNV_TAG_W-1:0]                   h2m_cmd_tag;
-    wire [`RNV_LEN_W-1:0]                   h2m_cmd_len;
+    wire                                    media_acc_valid;
+    wire [`RNV_TAG_W-1:0]                   media_acc_tag;
+    wire                                    m2h_held_valid;
+    wire [`RNV_TAG_W-1:0]                   m2h_held_tag;
 
     // Chunk resolution
     wire                                    h2m_res_req_valid;
@@ -300,6 +311,7 @@ module rnv_top (
     wire [`RNV_CHUNK_W-1:0]                 h2m_res_req_chunk;
     wire                                    h2m_res_rsp_valid;
     wire                                    h2m_res_rsp_err;
+    wire                                    h2m_res_rsp_last;
     wire [`RNV_ADDR_W-1:0]                  h2m_res_rsp_addr0;
     wire [`RNV_SEG_LEN_W-1:0]               h2m_res_rsp_len0;
     wire [`RNV_ADDR_W-1:0]                  h2m_res_rsp_addr1;
@@ -310,6 +322,10 @@ module rnv_top (
     wire [`RNV_CHUNK_W-1:0]                 m2h_res_req_chunk;
     wire                                    m2h_res_rsp_valid;
     wire                                    m2h_res_rsp_err;
+    // M2H needs no last flag; the walker's bound checker reads this one.
+    /* verilator lint_off UNUSEDSIGNAL */
+    wire                                    m2h_res_rsp_last;
+    /* verilator lint_on UNUSEDSIGNAL */
     wire [`RNV_ADDR_W-1:0]                  m2h_res_rsp_addr0;
     wire [`RNV_SEG_LEN_W-1:0]               m2h_res_rsp_len0;
     wire [`RNV_ADDR_W-1:0]                  m2h_res_rsp_addr1;
@@ -321,6 +337,8 @@ module rnv_top (
     wire [`RNV_TAG_W-1:0]                   h2m_err_tag;
     wire                                    ftl_err_valid;
     wire [`RNV_TAG_W-1:0]                   ftl_err_tag;
+    wire                                    ftl_evt_valid;
+    wire [`RNV_TAG_W-1:0]                   ftl_evt_tag;
     wire                                    done_valid;
     wire                                    done_ready;
     wire [`RNV_TAG_W-1:0]                   done_tag;
@@ -428,8 +446,8 @@ module rnv_top (
         .fetch_fatal       (fetch_fatal),
         .wr_fatal_valid    (wr_fatal_valid),
         .wr_fatal_msix     (wr_fatal_msix),
-        .ftl_err_valid     (ftl_err_valid),
-        .ftl_err_tag       (ftl_err_tag),
+        .ftl_err_valid     (ftl_evt_valid),
+        .ftl_err_tag       (ftl_evt_tag),
         .cfg_arb_burst     (cfg_arb_burst),
         .cfg_lbads         (cfg_lbads),
         .cfg_nn            (cfg_nn),
@@ -528,6 +546,7 @@ module rnv_top (
         .cfg_arb_burst     (cfg_arb_burst),
         .sq_ready          (sq_ready),
         .rsv_avail         (rsv_avail),
+        .rsv_avail_io      (rsv_avail_io),
         .rsv_valid         (rsv_valid),
         .rsv_count         (rsv_count),
         .unrsv_valid       (unrsv_valid),
@@ -570,6 +589,8 @@ module rnv_top (
         .ctl_clear          (ctl_clear),
         .ctl_stop           (ctl_stop),
         .rsv_avail          (rsv_avail),
+        .rsv_avail_io       (rsv_avail_io),
+        .cfg_lbads          (cfg_lbads),
         .rsv_valid          (rsv_valid),
         .rsv_count          (rsv_count),
         .unrsv_valid        (unrsv_valid),
@@ -584,9 +605,15 @@ module rnv_top (
         .disp_valid         (disp_valid),
         .disp_ready         (disp_ready),
         .disp_tag           (disp_tag),
+        .disp_class         (disp_class),
+        .prp_list_done      (prp_list_done),
+        .prp_slot_free      (prp_slot_free),
         .prp_cmd_req_valid  (prp_cmd_req_valid),
         .prp_cmd_req_ready  (prp_cmd_req_ready),
         .prp_cmd_req_addr   (prp_cmd_req_addr),
+        .prp_cmd_req_write  (prp_cmd_req_write),
+        .prp_cmd_req_lane   (prp_cmd_req_lane),
+        .prp_cmd_req_wdata  (prp_cmd_req_wdata),
         .prp_cmd_rsp_valid  (prp_cmd_rsp_valid),
         .prp_cmd_rsp_data   (prp_cmd_rsp_data),
         .ttw_valid          (ttw_valid),
@@ -595,6 +622,7 @@ module rnv_top (
         .ttw_len            (ttw_len),
         .ttw_slot           (ttw_slot),
         .ttw_slot_valid     (ttw_slot_valid),
+        .ttw_write          (ttw_write),
         .ttr_req_valid      (ttr_req_valid),
         .ttr_req_ready      (ttr_req_ready),
         .ttr_req_tag        (ttr_req_tag),
@@ -602,6 +630,7 @@ module rnv_top (
         .ttr_rsp_len        (ttr_rsp_len),
         .ttr_rsp_slot       (ttr_rsp_slot),
         .ttr_rsp_slot_valid (ttr_rsp_slot_valid),
+        .ttr_rsp_write      (ttr_rsp_write),
         .rej_valid          (rej_valid),
         .rej_ready          (rej_ready),
         .rej_tag            (rej_tag),
@@ -658,9 +687,15 @@ module rnv_top (
         .disp_valid         (disp_valid),
         .disp_ready         (disp_ready),
         .disp_tag           (disp_tag),
+        .disp_class         (disp_class),
+        .prp_list_done      (prp_list_done),
+        .prp_slot_free      (prp_slot_free),
         .prp_cmd_req_valid  (prp_cmd_req_valid),
         .prp_cmd_req_ready  (prp_cmd_req_ready),
         .prp_cmd_req_addr   (prp_cmd_req_addr),
+        .prp_cmd_req_write  (prp_cmd_req_write),
+        .prp_cmd_req_lane   (prp_cmd_req_lane),
+        .prp_cmd_req_wdata  (prp_cmd_req_wdata),
         .prp_cmd_rsp_valid  (prp_cmd_rsp_valid),
         .prp_cmd_rsp_data   (prp_cmd_rsp_data),
         .ttw_valid          (ttw_valid),
@@ -669,6 +704,7 @@ module rnv_top (
         .ttw_len            (ttw_len),
         .ttw_slot           (ttw_slot),
         .ttw_slot_valid     (ttw_slot_valid),
+        .ttw_write          (ttw_write),
         .ttr_req_valid      (ttr_req_valid),
         .ttr_req_ready      (ttr_req_ready),
         .ttr_req_tag        (ttr_req_tag),
@@ -676,6 +712,7 @@ module rnv_top (
         .ttr_rsp_len        (ttr_rsp_len),
         .ttr_rsp_slot       (ttr_rsp_slot),
         .ttr_rsp_slot_valid (ttr_rsp_slot_valid),
+        .ttr_rsp_write      (ttr_rsp_write),
         .rej_valid          (rej_valid),
         .rej_ready          (rej_ready),
         .rej_tag            (rej_tag),
@@ -701,15 +738,16 @@ module rnv_top (
         .m_media_cmd_cdw15  (m_media_cmd_cdw15),
         .m_media_cmd_len    (m_media_cmd_len),
         .h2m_cmd_valid      (h2m_cmd_valid),
-        .h2m_cmd_ready      (h2m_cmd_ready),
         .h2m_cmd_tag        (h2m_cmd_tag),
-        .h2m_cmd_len        (h2m_cmd_len),
+        .media_acc_valid    (media_acc_valid),
+        .media_acc_tag      (media_acc_tag),
         .h2m_res_req_valid  (h2m_res_req_valid),
         .h2m_res_req_ready  (h2m_res_req_ready),
         .h2m_res_req_tag    (h2m_res_req_tag),
         .h2m_res_req_chunk  (h2m_res_req_chunk),
         .h2m_res_rsp_valid  (h2m_res_rsp_valid),
         .h2m_res_rsp_err    (h2m_res_rsp_err),
+        .h2m_res_rsp_last   (h2m_res_rsp_last),
         .h2m_res_rsp_addr0  (h2m_res_rsp_addr0),
         .h2m_res_rsp_len0   (h2m_res_rsp_len0),
         .h2m_res_rsp_addr1  (h2m_res_rsp_addr1),
@@ -720,6 +758,7 @@ module rnv_top (
         .m2h_res_req_chunk  (m2h_res_req_chunk),
         .m2h_res_rsp_valid  (m2h_res_rsp_valid),
         .m2h_res_rsp_err    (m2h_res_rsp_err),
+        .m2h_res_rsp_last   (m2h_res_rsp_last),
         .m2h_res_rsp_addr0  (m2h_res_rsp_addr0),
         .m2h_res_rsp_len0   (m2h_res_rsp_len0),
         .m2h_res_rsp_addr1  (m2h_res_rsp_addr1),
@@ -735,15 +774,16 @@ module rnv_top (
         .ctl_clear         (ctl_clear),
         .ctl_stop          (ctl_stop),
         .h2m_cmd_valid     (h2m_cmd_valid),
-        .h2m_cmd_ready     (h2m_cmd_ready),
         .h2m_cmd_tag       (h2m_cmd_tag),
-        .h2m_cmd_len       (h2m_cmd_len),
+        .m2h_held_valid    (m2h_held_valid),
+        .m2h_held_tag      (m2h_held_tag),
         .h2m_res_req_valid (h2m_res_req_valid),
         .h2m_res_req_ready (h2m_res_req_ready),
         .h2m_res_req_tag   (h2m_res_req_tag),
         .h2m_res_req_chunk (h2m_res_req_chunk),
         .h2m_res_rsp_valid (h2m_res_rsp_valid),
         .h2m_res_rsp_err   (h2m_res_rsp_err),
+        .h2m_res_rsp_last  (h2m_res_rsp_last),
         .h2m_res_rsp_addr0 (h2m_res_rsp_addr0),
         .h2m_res_rsp_len0  (h2m_res_rsp_len0),
         .h2m_res_rsp_addr1 (h2m_res_rsp_addr1),
@@ -785,6 +825,8 @@ module rnv_top (
         .s_media_done_ready  (s_media_done_ready),
         .s_media_done_tag    (s_media_done_tag),
         .s_media_done_status (s_media_done_status),
+        .media_acc_valid     (media_acc_valid),
+        .media_acc_tag       (media_acc_tag),
         .m2h_res_req_valid   (m2h_res_req_valid),
         .m2h_res_req_ready   (m2h_res_req_ready),
         .m2h_res_req_tag     (m2h_res_req_tag),
@@ -814,6 +856,10 @@ module rnv_top (
         .done_fence          (done_fence),
         .ftl_err_valid       (ftl_err_valid),
         .ftl_err_tag         (ftl_err_tag),
+        .ftl_evt_valid       (ftl_evt_valid),
+        .ftl_evt_tag         (ftl_evt_tag),
+        .m2h_held_valid      (m2h_held_valid),
+        .m2h_held_tag        (m2h_held_tag),
         .m2h_idle            (m2h_idle)
     );
 
