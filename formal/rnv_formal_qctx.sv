@@ -569,7 +569,7 @@ module rnv_formal_qctx (
     localparam int CQ_WORD = 2;
     localparam int CQ_BASE_WORD = 3;
 
-    wire        store_idle = !u_qctx.active_reg;
+    wire        store_idle = !u_qctx.u_state.active_reg;
     wire [63:0] cq_word = u_qctx.u_ram.mem_reg[CQ_WORD];
     wire [63:0] cq_base_word = u_qctx.u_ram.mem_reg[CQ_BASE_WORD];
     wire        qop_open = (qop_state_reg == Q_WAIT) && store_idle;
@@ -645,12 +645,13 @@ module rnv_formal_qctx (
             h_sq_deleting : assert (u_qctx.u_flags.sq_deleting_reg == 3'd0);
             h_sq_map_a : assert (!sq_a_made || cqid_map[QID_W+:QID_W] == CQ_ID);
             h_sq_map_b : assert (!sq_b_made || cqid_map[2*QID_W+:QID_W] == CQ_ID);
-            h_accept_one : assert ((u_qctx.accept_reg & (u_qctx.accept_reg - 4'd1)) == 4'd0);
-            h_accept_idle : assert (u_qctx.accept_reg == 4'd0 || store_idle);
-            h_accept_qop : assert (!u_qctx.accept_reg[0] || qop_state_reg == Q_REQ);
-            h_accept_claim : assert (!u_qctx.accept_reg[1] || fetch_state_reg == F_CLAIM);
-            h_accept_consume : assert (!u_qctx.accept_reg[2] || fetch_state_reg == F_CONSUME);
-            h_accept_post : assert (!u_qctx.accept_reg[3] || post_valid);
+            h_accept_one : assert ((u_qctx.u_state.accept_reg &
+                                    (u_qctx.u_state.accept_reg - 4'd1)) == 4'd0);
+            h_accept_idle : assert (u_qctx.u_state.accept_reg == 4'd0 || store_idle);
+            h_accept_qop : assert (!u_qctx.u_state.accept_reg[0] || qop_state_reg == Q_REQ);
+            h_accept_claim : assert (!u_qctx.u_state.accept_reg[1] || fetch_state_reg == F_CLAIM);
+            h_accept_consume : assert (!u_qctx.u_state.accept_reg[2] || fetch_state_reg == F_CONSUME);
+            h_accept_post : assert (!u_qctx.u_state.accept_reg[3] || post_valid);
             h_rsp_qop : assert (!u_qctx.qop_rsp_valid_reg || qop_state_reg == Q_WAIT);
             h_rsp_claim : assert (!u_qctx.claim_rsp_valid_reg || fetch_state_reg == F_CLAIM_WAIT);
             h_rsp_consume : assert (!u_qctx.consume_rsp_valid_reg ||
@@ -672,8 +673,8 @@ module rnv_formal_qctx (
 
 
     // Tie the operation in progress to the client that asked for it
-    wire [3:0] op_kind = u_qctx.kind_reg;
-    wire [2:0] op_step = u_qctx.step_reg;
+    wire [3:0] op_kind = u_qctx.u_state.kind_reg;
+    wire [2:0] op_step = u_qctx.u_state.step_reg;
     logic      op_owned;
     logic      op_step_ok;
 
@@ -705,18 +706,18 @@ module rnv_formal_qctx (
                 // The claim answers in step 4 and writes the CQ word in step 6.
                 op_owned   = ((fetch_state_reg == F_CLAIM_WAIT) ||
                               (op_step == 3'd6 && claim_held)) &&
-                             (u_qctx.op_count_reg == claim_count_reg);
+                             (u_qctx.u_state.op_count_reg == claim_count_reg);
                 op_step_ok = (op_step <= 3'd6);
             end
             4'd8: begin
                 op_owned   = (fetch_state_reg == F_CONSUME_WAIT) &&
-                             (u_qctx.op_count_reg == grant_reg);
+                             (u_qctx.u_state.op_count_reg == grant_reg);
                 op_step_ok = (op_step <= 3'd3);
             end
             4'd9: begin
                 // The post answers in step 3 and writes the SQ word in step 5.
                 op_owned   = (post_wait_reg || op_step == 3'd5) &&
-                             (u_qctx.op_deferred_reg == post_deferred_reg);
+                             (u_qctx.u_state.op_deferred_reg == post_deferred_reg);
                 op_step_ok = (op_step <= 3'd5);
             end
             default: begin
@@ -729,12 +730,13 @@ module rnv_formal_qctx (
                                      qop_qid_reg;
 
     always @(posedge clk) begin
-        if (!rst && u_qctx.active_reg) begin
+        if (!rst && u_qctx.u_state.active_reg) begin
             h_op_owned : assert (op_owned && op_step_ok && op_step != 3'd0);
-            h_op_checked : assert (!u_qctx.pre_fail_reg);
-            h_op_queue : assert (u_qctx.op_qid_reg == op_client_qid && u_qctx.op_cq_reg == CQ_ID);
+            h_op_checked : assert (!u_qctx.u_state.pre_fail_reg);
+            h_op_queue : assert (u_qctx.u_state.op_qid_reg == op_client_qid &&
+                                 u_qctx.u_state.op_cq_reg == CQ_ID);
             if (op_kind <= 4'd6) begin
-                h_op_value : assert (u_qctx.op_value_reg == qop_value_reg[PTR_W-1:0]);
+                h_op_value : assert (u_qctx.u_state.op_value_reg == qop_value_reg[PTR_W-1:0]);
             end
         end
     end

@@ -12,6 +12,9 @@ rtl/rnv_ctrl_seq.v
 rtl/rnv_regs.v
 rtl/rnv_qctx_flags.v
 rtl/rnv_qctx_calc.v
+rtl/rnv_qctx_open.v
+rtl/rnv_qctx_step.v
+rtl/rnv_qctx_state.v
 rtl/rnv_qctx.v
 rtl/rnv_sq_fetch.v
 rtl/rnv_tracker_tags.v

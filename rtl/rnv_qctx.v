@@ -45,7 +45,6 @@ module rnv_qctx (
     output wire [`RNV_NUM_Q*`RNV_QID_W-1:0] sq_cqid_flat
 );
 
-    localparam NUM_Q = `RNV_NUM_Q;
     localparam QID_W = `RNV_QID_W;
     localparam PTR_W = `RNV_QPTR_W;
     localparam OUT_W = `RNV_SQ_OUT_W;
@@ -54,54 +53,15 @@ module rnv_qctx (
     localparam ADDR_W = `RNV_ADDR_W;
     localparam VEC_W = `RNV_VEC_W;
     localparam RES_W = `RNV_QRES_W;
-    localparam VALUE_W = 16;
     localparam CNT_W = 3;
     localparam STEP_W = 3;
-    localparam KIND_W = 4;
-    localparam [QID_W-1:0] QID_LIMIT = NUM_Q;
-    localparam [OUT_W-1:0] OUT_ONE = 1;
-    localparam [INFL_W-1:0] INFL_ONE = 1;
+    localparam KIND_W = `RNV_QCTX_OP_W;
 
     // Memory
     localparam MEM_DEPTH = 256;
     localparam MEM_WORD_W = 64;
     localparam MEM_ADDR_W = 8;
-    localparam WORD_SEL_W = 2;
-    localparam [WORD_SEL_W-1:0] WORD_SQ_PTR = 2'd0;
-    localparam [WORD_SEL_W-1:0] WORD_SQ_BASE = 2'd1;
-    localparam [WORD_SEL_W-1:0] WORD_CQ_PTR = 2'd2;
-    localparam [WORD_SEL_W-1:0] WORD_CQ_BASE = 2'd3;
-
-    // SQ pointer word
-    localparam SQ_TAIL_LSB = 0;
-    localparam SQ_FETCH_LSB = SQ_TAIL_LSB + PTR_W;
-    localparam SQ_HEAD_LSB = SQ_FETCH_LSB + PTR_W;
-    localparam SQ_OUT_LSB = SQ_HEAD_LSB + PTR_W;
-    localparam SQ_SIZE_LSB = SQ_OUT_LSB + OUT_W;
-    localparam SQ_WORD_W = SQ_SIZE_LSB + PTR_W;
-
-    // CQ pointer word
-    localparam CQ_TAIL_LSB = 0;
-    localparam CQ_HEAD_LSB = CQ_TAIL_LSB + PTR_W;
-    localparam CQ_PHASE_BIT = CQ_HEAD_LSB + PTR_W;
-    localparam CQ_INFL_LSB = CQ_PHASE_BIT + 1;
-    localparam CQ_SIZE_LSB = CQ_INFL_LSB + INFL_W;
-    localparam CQ_VEC_LSB = CQ_SIZE_LSB + PTR_W;
-    localparam CQ_IEN_BIT = CQ_VEC_LSB + VEC_W;
-    localparam CQ_WORD_W = CQ_IEN_BIT + 1;
-
-    // Operations
-    localparam [KIND_W-1:0] OP_SQ_TAIL = 4'd0;
-    localparam [KIND_W-1:0] OP_CQ_HEAD = 4'd1;
-    localparam [KIND_W-1:0] OP_CREATE_SQ = 4'd2;
-    localparam [KIND_W-1:0] OP_CREATE_CQ = 4'd3;
-    localparam [KIND_W-1:0] OP_DELETE_SQ = 4'd4;
-    localparam [KIND_W-1:0] OP_DELETE_CQ = 4'd5;
-    localparam [KIND_W-1:0] OP_DEFER = 4'd6;
-    localparam [KIND_W-1:0] OP_CLAIM = 4'd7;
-    localparam [KIND_W-1:0] OP_CONSUME = 4'd8;
-    localparam [KIND_W-1:0] OP_POST = 4'd9;
-    localparam [KIND_W-1:0] OP_UNKNOWN = 4'd10;
+    localparam WORD_SEL_W = `RNV_QCTX_WORD_W;
 
     // Request ports
     localparam NUM_PORTS = 4;
@@ -112,44 +72,43 @@ module rnv_qctx (
 
     wire                  clear = rst || ctl_clear;
 
-    // Engine state
-    reg  [ NUM_PORTS-1:0] accept_reg;
-    reg  [           1:0] accept_idx_reg;
-    reg                   active_reg;
-    reg  [    STEP_W-1:0] step_reg;
-    reg  [    KIND_W-1:0] kind_reg;
-    reg                   pre_fail_reg;
-    reg                   ok_reg;
-    reg                   post_busy_reg;
+    // Sequencer state
+    wire [ NUM_PORTS-1:0] accept;
+    wire [           1:0] accept_idx;
+    wire                  active;
+    wire [    STEP_W-1:0] op_step;
+    wire [    KIND_W-1:0] op_kind;
+    wire                  op_refused;
+    wire                  op_ok;
+    wire                  post_busy;
 
     // Operation arguments
-    reg  [     QID_W-1:0] op_qid_reg;
-    reg  [     QID_W-1:0] op_cq_reg;
-    reg  [     PTR_W-1:0] op_value_reg;
-    reg                   op_value_high_reg;
-    reg  [     CNT_W-1:0] op_count_reg;
-    reg                   op_deferred_reg;
-    reg                   op_deleting_reg;
-    reg  [     VEC_W-1:0] op_vector_reg;
-    reg                   op_ien_reg;
-    reg  [     CNT_W-1:0] grant_reg;
+    wire [     QID_W-1:0] op_qid;
+    wire [     QID_W-1:0] op_cq;
+    wire [     PTR_W-1:0] op_value;
+    wire                  op_value_high;
+    wire [     CNT_W-1:0] op_count;
+    wire                  op_deferred;
+    wire                  op_deleting;
+    wire [     VEC_W-1:0] op_vector;
+    wire                  op_ien;
+    wire [     CNT_W-1:0] op_grant;
 
     // Words read from the memory
-    reg                   rd_valid_reg;
-    reg  [WORD_SEL_W-1:0] rd_word_reg;
-    reg  [     PTR_W-1:0] sq_tail_reg;
-    reg  [     PTR_W-1:0] sq_fetch_reg;
-    reg  [     PTR_W-1:0] sq_head_reg;
-    reg  [     OUT_W-1:0] sq_out_reg;
-    reg  [     PTR_W-1:0] sq_size_reg;
-    reg  [     PTR_W-1:0] cq_tail_reg;
-    reg  [     PTR_W-1:0] cq_head_reg;
-    reg                   cq_phase_reg;
-    reg  [    INFL_W-1:0] cq_infl_reg;
-    reg  [     PTR_W-1:0] cq_size_reg;
-    reg  [     VEC_W-1:0] cq_vector_reg;
-    reg                   cq_ien_reg;
-    reg  [    PAGE_W-1:0] base_reg;
+    wire [     PTR_W-1:0] sq_tail;
+    wire [     PTR_W-1:0] sq_fetch;
+    wire [     PTR_W-1:0] sq_head;
+    wire [     OUT_W-1:0] sq_out;
+    wire [     PTR_W-1:0] sq_size;
+    wire [     PTR_W-1:0] cq_tail;
+    wire [     PTR_W-1:0] cq_head;
+    wire                  cq_phase;
+    wire [    INFL_W-1:0] cq_infl;
+    wire [     PTR_W-1:0] cq_size;
+    wire [     VEC_W-1:0] cq_vector;
+    wire                  cq_ien;
+    wire [    PAGE_W-1:0] base;
+    wire [     PTR_W-1:0] rd_sq_head;
 
     // Ring arithmetic results
     wire                  sq_db_range;
@@ -182,7 +141,7 @@ module rnv_qctx (
     reg                   del_done_valid_reg;
     reg  [     QID_W-1:0] del_done_qid_reg;
 
-    // Flag lookups and commands
+    // Flag lookups
     wire                  look_sq_valid;
     wire                  look_sq_deleting;
     wire                  look_cq_valid;
@@ -190,46 +149,62 @@ module rnv_qctx (
     wire [     QID_W-1:0] look_sq_cqid;
     wire                  cq_in_use;
 
+    // Request check
+    wire [    KIND_W-1:0] sel_kind;
+    wire [     QID_W-1:0] sel_cq;
+    wire                  pre_fail;
+    wire                  value_high;
+
+    // Step 0 access and refusal
+    wire                  open_mem_ce;
+    wire                  open_mem_we;
+    wire [     QID_W-1:0] open_mem_queue;
+    wire [WORD_SEL_W-1:0] open_mem_word;
+    wire [MEM_WORD_W-1:0] open_mem_wdata;
+    wire                  open_respond_qop;
+    wire                  open_respond_claim;
+    wire                  open_respond_consume;
+    wire                  open_respond_post;
+    wire [     RES_W-1:0] open_rsp_status;
+    wire                  open_rsp_busy;
+
+    // Sequencer commands
+    wire                  last;
+    wire                  mem_ce;
+    wire                  mem_we;
+    wire [     QID_W-1:0] mem_queue;
+    wire [WORD_SEL_W-1:0] mem_word;
+    wire [MEM_WORD_W-1:0] mem_wdata;
+    wire [MEM_WORD_W-1:0] mem_rdata;
+    wire                  respond_qop;
+    wire                  respond_claim;
+    wire                  respond_consume;
+    wire                  respond_post;
+    wire [     RES_W-1:0] rsp_status;
+    wire                  rsp_busy;
+    wire                  load_addr;
+    wire                  load_post_fields;
+    wire                  decide;
+    wire                  decide_ok;
+    wire                  sq_create;
+    wire                  sq_mark_delete;
+    wire                  sq_remove;
+    wire                  work_write;
+    wire                  work_value;
+    wire                  cq_create;
+    wire                  cq_remove;
+    wire                  block_write;
+    wire                  block_value;
+    wire                  del_done;
+
     wire [ NUM_PORTS-1:0] arb_grant;
     wire [           1:0] arb_grant_idx;
-
-    reg                   last;
-    reg                   mem_ce;
-    reg                   mem_we;
-    reg  [     QID_W-1:0] mem_queue;
-    reg  [WORD_SEL_W-1:0] mem_word;
-    reg  [MEM_WORD_W-1:0] mem_wdata;
-    reg                   respond_qop;
-    reg                   respond_claim;
-    reg                   respond_consume;
-    reg                   respond_post;
-    reg  [     RES_W-1:0] rsp_status;
-    reg                   rsp_busy;
-    reg                   load_addr;
-    reg                   load_post_fields;
-    reg                   decide;
-    reg                   decide_ok;
-    reg                   sq_create;
-    reg                   sq_mark_delete;
-    reg                   sq_remove;
-    reg                   work_write;
-    reg                   work_value;
-    reg                   cq_create;
-    reg                   cq_remove;
-    reg                   block_write;
-    reg                   block_value;
-    reg                   del_done;
-
-    // The memory read port carries words narrower than the macro
-    /* verilator lint_off UNUSEDSIGNAL */
-    wire [MEM_WORD_W-1:0] mem_rdata;
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Grant one request port at a time
     wire [ NUM_PORTS-1:0] port_valid = {post_valid, consume_valid, claim_valid, qop_valid};
     wire                  arb_grant_valid;
-    wire                  start = |(accept_reg & port_valid) && !clear;
-    wire                  engine_free = !start && !(active_reg && !last);
+    wire                  start = |(accept & port_valid) && !clear;
+    wire                  engine_free = !start && !(active && !last);
     wire                  arb_take = engine_free && arb_grant_valid && !clear;
 
     rnv_rr_arb #(
@@ -245,21 +220,21 @@ module rnv_qctx (
         .grant_valid(arb_grant_valid)
     );
 
-    assign qop_ready     = accept_reg[PORT_QOP] && !clear;
-    assign claim_ready   = accept_reg[PORT_CLAIM] && !clear;
-    assign consume_ready = accept_reg[PORT_CONSUME] && !clear;
-    assign post_ready    = accept_reg[PORT_POST] && !clear;
+    assign qop_ready     = accept[PORT_QOP] && !clear;
+    assign claim_ready   = accept[PORT_CLAIM] && !clear;
+    assign consume_ready = accept[PORT_CONSUME] && !clear;
+    assign post_ready    = accept[PORT_POST] && !clear;
 
     // Select the accepted request
-    wire sel_qop = accept_reg[PORT_QOP];
-    wire sel_claim = accept_reg[PORT_CLAIM];
-    wire sel_consume = accept_reg[PORT_CONSUME];
-    wire sel_post = accept_reg[PORT_POST];
+    wire sel_qop = accept[PORT_QOP];
+    wire sel_claim = accept[PORT_CLAIM];
+    wire sel_consume = accept[PORT_CONSUME];
+    wire sel_post = accept[PORT_POST];
 
     reg [QID_W-1:0] sel_qid;
 
     always @(*) begin
-        case (accept_idx_reg)
+        case (accept_idx)
             PORT_CLAIM:   sel_qid = claim_sqid;
             PORT_CONSUME: sel_qid = consume_sqid;
             PORT_POST:    sel_qid = post_sqid;
@@ -267,33 +242,7 @@ module rnv_qctx (
         endcase
     end
 
-    wire [ CNT_W-1:0] sel_count = sel_claim ? claim_count : consume_count;
-
-    reg  [KIND_W-1:0] qop_kind;
-    reg  [KIND_W-1:0] sel_kind;
-
-    always @(*) begin
-        case (qop_code)
-            `RNV_QOP_DB_SQ_TAIL: qop_kind = OP_SQ_TAIL;
-            `RNV_QOP_DB_CQ_HEAD: qop_kind = OP_CQ_HEAD;
-            `RNV_QOP_CREATE_SQ:  qop_kind = OP_CREATE_SQ;
-            `RNV_QOP_CREATE_CQ:  qop_kind = OP_CREATE_CQ;
-            `RNV_QOP_DELETE_SQ:  qop_kind = OP_DELETE_SQ;
-            `RNV_QOP_DELETE_CQ:  qop_kind = OP_DELETE_CQ;
-            `RNV_QOP_DEFER:      qop_kind = OP_DEFER;
-            default:             qop_kind = OP_UNKNOWN;
-        endcase
-
-        if (sel_claim) begin
-            sel_kind = OP_CLAIM;
-        end else if (sel_consume) begin
-            sel_kind = OP_CONSUME;
-        end else if (sel_post) begin
-            sel_kind = OP_POST;
-        end else begin
-            sel_kind = qop_kind;
-        end
-    end
+    wire [CNT_W-1:0] sel_count = sel_claim ? claim_count : consume_count;
 
     rnv_qctx_flags u_flags (
         .clk              (clk),
@@ -306,8 +255,8 @@ module rnv_qctx (
         .look_cq_valid    (look_cq_valid),
         .look_new_cq_valid(look_new_cq_valid),
         .look_sq_cqid     (look_sq_cqid),
-        .op_qid           (op_qid_reg),
-        .op_cq            (op_cq_reg),
+        .op_qid           (op_qid),
+        .op_cq            (op_cq),
         .sq_create        (sq_create),
         .sq_mark_delete   (sq_mark_delete),
         .sq_remove        (sq_remove),
@@ -322,97 +271,58 @@ module rnv_qctx (
         .sq_cqid_flat     (sq_cqid_flat)
     );
 
-    // Check the request against the flags
-    wire             sel_qid_ok = (sel_qid < QID_LIMIT);
-    wire             value_high = |qop_value[VALUE_W-1:PTR_W];
-    wire             bad_size = value_high || (qop_value[PTR_W-1:0] == {PTR_W{1'b0}});
-
-    reg              pre_fail;
-    reg  [RES_W-1:0] pre_status;
-
-    always @(*) begin
-        pre_fail   = 1'b0;
-        pre_status = `RNV_QRES_OK;
-        if (sel_qop && !sel_qid_ok) begin
-            pre_fail   = 1'b1;
-            pre_status = `RNV_QRES_BAD_QID;
-        end else begin
-            case (sel_kind)
-                OP_SQ_TAIL, OP_DELETE_SQ, OP_CLAIM: begin
-                    if (!look_sq_valid || look_sq_deleting) begin
-                        pre_fail   = 1'b1;
-                        pre_status = `RNV_QRES_NO_QUEUE;
-                    end
-                end
-                OP_CQ_HEAD, OP_DELETE_CQ: begin
-                    if (!look_cq_valid) begin
-                        pre_fail   = 1'b1;
-                        pre_status = `RNV_QRES_NO_QUEUE;
-                    end
-                end
-                OP_CREATE_SQ: begin
-                    if (look_sq_valid) begin
-                        pre_fail   = 1'b1;
-                        pre_status = `RNV_QRES_Q_EXISTS;
-                    end else if (bad_size) begin
-                        pre_fail   = 1'b1;
-                        pre_status = `RNV_QRES_BAD_SIZE;
-                    end else if (!look_new_cq_valid) begin
-                        pre_fail   = 1'b1;
-                        pre_status = `RNV_QRES_NO_CQ;
-                    end
-                end
-                OP_CREATE_CQ: begin
-                    if (look_cq_valid) begin
-                        pre_fail   = 1'b1;
-                        pre_status = `RNV_QRES_Q_EXISTS;
-                    end else if (bad_size) begin
-                        pre_fail   = 1'b1;
-                        pre_status = `RNV_QRES_BAD_SIZE;
-                    end
-                end
-                OP_DEFER, OP_CONSUME, OP_POST: begin
-                    if (!look_sq_valid) begin
-                        pre_fail   = 1'b1;
-                        pre_status = `RNV_QRES_NO_QUEUE;
-                    end
-                end
-                default: begin
-                    pre_fail   = 1'b1;
-                    pre_status = `RNV_QRES_NO_QUEUE;
-                end
-            endcase
-        end
-    end
-
-    // Pick the CQ the operation works on
-    reg [QID_W-1:0] sel_cq;
-
-    always @(*) begin
-        case (sel_kind)
-            OP_CQ_HEAD, OP_CREATE_CQ, OP_DELETE_CQ: sel_cq = sel_qid;
-            OP_CREATE_SQ:                           sel_cq = qop_cqid;
-            default:                                sel_cq = look_sq_cqid;
-        endcase
-    end
+    // Check the request and open the operation
+    rnv_qctx_open u_open (
+        .start               (start),
+        .sel_qop             (sel_qop),
+        .sel_claim           (sel_claim),
+        .sel_consume         (sel_consume),
+        .sel_post            (sel_post),
+        .sel_qid             (sel_qid),
+        .qop_code            (qop_code),
+        .qop_value           (qop_value),
+        .qop_base            (qop_base),
+        .qop_cqid            (qop_cqid),
+        .look_sq_valid       (look_sq_valid),
+        .look_sq_deleting    (look_sq_deleting),
+        .look_cq_valid       (look_cq_valid),
+        .look_new_cq_valid   (look_new_cq_valid),
+        .look_sq_cqid        (look_sq_cqid),
+        .op_qid              (op_qid),
+        .sel_kind            (sel_kind),
+        .sel_cq              (sel_cq),
+        .pre_fail            (pre_fail),
+        .value_high          (value_high),
+        .open_mem_ce         (open_mem_ce),
+        .open_mem_we         (open_mem_we),
+        .open_mem_queue      (open_mem_queue),
+        .open_mem_word       (open_mem_word),
+        .open_mem_wdata      (open_mem_wdata),
+        .open_respond_qop    (open_respond_qop),
+        .open_respond_claim  (open_respond_claim),
+        .open_respond_consume(open_respond_consume),
+        .open_respond_post   (open_respond_post),
+        .open_rsp_status     (open_rsp_status),
+        .open_rsp_busy       (open_rsp_busy)
+    );
 
     // Ring arithmetic
     rnv_qctx_calc u_calc (
         .clk             (clk),
-        .op_value        (op_value_reg),
-        .op_value_high   (op_value_high_reg),
-        .op_count        (op_count_reg),
-        .op_grant        (grant_reg),
-        .addr_for_post   (kind_reg == OP_POST),
-        .sq_tail         (sq_tail_reg),
-        .sq_fetch        (sq_fetch_reg),
-        .sq_head         (sq_head_reg),
-        .sq_size         (sq_size_reg),
-        .cq_tail         (cq_tail_reg),
-        .cq_head         (cq_head_reg),
-        .cq_infl         (cq_infl_reg),
-        .cq_size         (cq_size_reg),
-        .base            (base_reg),
+        .op_value        (op_value),
+        .op_value_high   (op_value_high),
+        .op_count        (op_count),
+        .op_grant        (op_grant),
+        .addr_for_post   (op_kind == `RNV_QCTX_OP_POST),
+        .sq_tail         (sq_tail),
+        .sq_fetch        (sq_fetch),
+        .sq_head         (sq_head),
+        .sq_size         (sq_size),
+        .cq_tail         (cq_tail),
+        .cq_head         (cq_head),
+        .cq_infl         (cq_infl),
+        .cq_size         (cq_size),
+        .base            (base),
         .sq_db_range     (sq_db_range),
         .sq_db_pass      (sq_db_pass),
         .cq_db_range     (cq_db_range),
@@ -428,465 +338,147 @@ module rnv_qctx (
         .entry_addr      (entry_addr)
     );
 
-    // Pack pointer words
-    function [MEM_WORD_W-1:0] sq_word;
-        input [PTR_W-1:0] tail;
-        input [PTR_W-1:0] fetch;
-        input [PTR_W-1:0] head;
-        input [OUT_W-1:0] out;
-        input [PTR_W-1:0] size;
-        begin
-            sq_word = {{(MEM_WORD_W - SQ_WORD_W) {1'b0}}, size, out, head, fetch, tail};
-        end
-    endfunction
-
-    function [MEM_WORD_W-1:0] cq_word;
-        input [PTR_W-1:0] tail;
-        input [PTR_W-1:0] head;
-        input phase;
-        input [INFL_W-1:0] infl;
-        input [PTR_W-1:0] size;
-        input [VEC_W-1:0] vector;
-        input ien;
-        begin
-            cq_word = {
-                {(MEM_WORD_W - CQ_WORD_W) {1'b0}}, ien, vector, size, infl, phase, head, tail
-            };
-        end
-    endfunction
-
-    wire [MEM_WORD_W-1:0] base_word = {{(MEM_WORD_W - PAGE_W) {1'b0}}, qop_base};
-
     // Step through the operation
-    always @(*) begin
-        last             = 1'b0;
-        mem_ce           = 1'b0;
-        mem_we           = 1'b0;
-        mem_queue        = op_qid_reg;
-        mem_word         = WORD_SQ_PTR;
-        mem_wdata        = base_word;
-        respond_qop      = 1'b0;
-        respond_claim    = 1'b0;
-        respond_consume  = 1'b0;
-        respond_post     = 1'b0;
-        rsp_status       = `RNV_QRES_OK;
-        rsp_busy         = 1'b0;
-        load_addr        = 1'b0;
-        load_post_fields = 1'b0;
-        decide           = 1'b0;
-        decide_ok        = 1'b0;
-        sq_create        = 1'b0;
-        sq_mark_delete   = 1'b0;
-        sq_remove        = 1'b0;
-        work_write       = 1'b0;
-        work_value       = 1'b0;
-        cq_create        = 1'b0;
-        cq_remove        = 1'b0;
-        block_write      = 1'b0;
-        block_value      = 1'b0;
-        del_done         = 1'b0;
+    rnv_qctx_step u_step (
+        .active              (active),
+        .op_refused          (op_refused),
+        .op_kind             (op_kind),
+        .op_step             (op_step),
+        .op_ok               (op_ok),
+        .post_busy           (post_busy),
+        .op_cq               (op_cq),
+        .op_value            (op_value),
+        .op_deferred         (op_deferred),
+        .op_deleting         (op_deleting),
+        .op_vector           (op_vector),
+        .op_ien              (op_ien),
+        .op_grant            (op_grant),
+        .sq_tail             (sq_tail),
+        .sq_fetch            (sq_fetch),
+        .sq_head             (sq_head),
+        .sq_out              (sq_out),
+        .sq_size             (sq_size),
+        .cq_tail             (cq_tail),
+        .cq_head             (cq_head),
+        .cq_phase            (cq_phase),
+        .cq_infl             (cq_infl),
+        .cq_size             (cq_size),
+        .cq_vector           (cq_vector),
+        .cq_ien              (cq_ien),
+        .sq_db_range         (sq_db_range),
+        .sq_db_pass          (sq_db_pass),
+        .cq_db_range         (cq_db_range),
+        .cq_db_pass          (cq_db_pass),
+        .credit_none         (credit_none),
+        .credit_none_held    (credit_none_held),
+        .entries_held        (entries_held),
+        .fetch_next          (fetch_next),
+        .head_next           (head_next),
+        .cq_tail_next        (cq_tail_next),
+        .cq_wrap             (cq_wrap),
+        .cq_in_use           (cq_in_use),
+        .open_mem_ce         (open_mem_ce),
+        .open_mem_we         (open_mem_we),
+        .open_mem_queue      (open_mem_queue),
+        .open_mem_word       (open_mem_word),
+        .open_mem_wdata      (open_mem_wdata),
+        .open_respond_qop    (open_respond_qop),
+        .open_respond_claim  (open_respond_claim),
+        .open_respond_consume(open_respond_consume),
+        .open_respond_post   (open_respond_post),
+        .open_rsp_status     (open_rsp_status),
+        .open_rsp_busy       (open_rsp_busy),
+        .last                (last),
+        .mem_ce              (mem_ce),
+        .mem_we              (mem_we),
+        .mem_queue           (mem_queue),
+        .mem_word            (mem_word),
+        .mem_wdata           (mem_wdata),
+        .respond_qop         (respond_qop),
+        .respond_claim       (respond_claim),
+        .respond_consume     (respond_consume),
+        .respond_post        (respond_post),
+        .rsp_status          (rsp_status),
+        .rsp_busy            (rsp_busy),
+        .load_addr           (load_addr),
+        .load_post_fields    (load_post_fields),
+        .decide              (decide),
+        .decide_ok           (decide_ok),
+        .sq_create           (sq_create),
+        .sq_mark_delete      (sq_mark_delete),
+        .sq_remove           (sq_remove),
+        .work_write          (work_write),
+        .work_value          (work_value),
+        .cq_create           (cq_create),
+        .cq_remove           (cq_remove),
+        .block_write         (block_write),
+        .block_value         (block_value),
+        .del_done            (del_done)
+    );
 
-        // Refuse or open the operation
-        if (start) begin
-            if (pre_fail) begin
-                rsp_status      = pre_status;
-                rsp_busy        = 1'b1;
-                respond_qop     = sel_qop;
-                respond_claim   = sel_claim;
-                respond_consume = sel_consume;
-                respond_post    = sel_post;
-            end else begin
-                mem_ce = 1'b1;
-                case (sel_kind)
-                    OP_SQ_TAIL, OP_DELETE_SQ, OP_CONSUME: begin
-                        mem_queue = sel_qid;
-                        mem_word  = WORD_SQ_PTR;
-                    end
-                    OP_CQ_HEAD: begin
-                        mem_queue = sel_qid;
-                        mem_word  = WORD_CQ_PTR;
-                    end
-                    OP_CREATE_SQ: begin
-                        mem_we    = 1'b1;
-                        mem_queue = sel_qid;
-                        mem_word  = WORD_SQ_BASE;
-                    end
-                    OP_CREATE_CQ: begin
-                        mem_we    = 1'b1;
-                        mem_queue = sel_qid;
-                        mem_word  = WORD_CQ_BASE;
-                    end
-                    OP_DEFER, OP_CLAIM, OP_POST: begin
-                        mem_queue = look_sq_cqid;
-                        mem_word  = WORD_CQ_PTR;
-                    end
-                    default: begin
-                        mem_ce = 1'b0;
-                    end
-                endcase
-            end
-        end
-
-        // Run the steps of the open operation
-        if (active_reg) begin
-            if (pre_fail_reg) begin
-                last = 1'b1;
-            end else begin
-                case (kind_reg)
-                    OP_SQ_TAIL: begin
-                        if (step_reg == 3'd2) begin
-                            decide = 1'b1;
-                            decide_ok = !sq_db_range && !sq_db_pass;
-                            respond_qop = 1'b1;
-                            rsp_status  = sq_db_range ? `RNV_QRES_DB_RANGE :
-                                          sq_db_pass ? `RNV_QRES_DB_SQ_PASS : `RNV_QRES_OK;
-                        end
-                        if (step_reg == 3'd3) begin
-                            last = 1'b1;
-                            if (ok_reg) begin
-                                mem_ce = 1'b1;
-                                mem_we = 1'b1;
-                                mem_word = WORD_SQ_PTR;
-                                mem_wdata = sq_word(op_value_reg, sq_fetch_reg, sq_head_reg,
-                                                    sq_out_reg, sq_size_reg);
-                                work_write = 1'b1;
-                                work_value = (op_value_reg != sq_fetch_reg);
-                            end
-                        end
-                    end
-
-                    OP_CQ_HEAD: begin
-                        if (step_reg == 3'd2) begin
-                            decide = 1'b1;
-                            decide_ok = !cq_db_range && !cq_db_pass;
-                            respond_qop = 1'b1;
-                            rsp_status  = cq_db_range ? `RNV_QRES_DB_RANGE :
-                                          cq_db_pass ? `RNV_QRES_DB_CQ_PASS : `RNV_QRES_OK;
-                        end
-                        if (step_reg == 3'd3) begin
-                            last = 1'b1;
-                            if (ok_reg) begin
-                                mem_ce = 1'b1;
-                                mem_we = 1'b1;
-                                mem_queue = op_cq_reg;
-                                mem_word = WORD_CQ_PTR;
-                                mem_wdata = cq_word(
-                                    cq_tail_reg,
-                                    op_value_reg,
-                                    cq_phase_reg,
-                                    cq_infl_reg,
-                                    cq_size_reg,
-                                    cq_vector_reg,
-                                    cq_ien_reg
-                                );
-                                block_write = 1'b1;
-                            end
-                        end
-                    end
-
-                    OP_CREATE_SQ: begin
-                        last = 1'b1;
-                        mem_ce = 1'b1;
-                        mem_we = 1'b1;
-                        mem_word = WORD_SQ_PTR;
-                        mem_wdata = sq_word({PTR_W{1'b0}}, {PTR_W{1'b0}}, {PTR_W{1'b0}},
-                                            {OUT_W{1'b0}}, op_value_reg);
-                        sq_create = 1'b1;
-                        respond_qop = 1'b1;
-                    end
-
-                    OP_CREATE_CQ: begin
-                        last = 1'b1;
-                        mem_ce = 1'b1;
-                        mem_we = 1'b1;
-                        mem_queue = op_cq_reg;
-                        mem_word = WORD_CQ_PTR;
-                        mem_wdata = cq_word(
-                            {PTR_W{1'b0}},
-                            {PTR_W{1'b0}},
-                            1'b1,
-                            {INFL_W{1'b0}},
-                            op_value_reg,
-                            op_vector_reg,
-                            op_ien_reg
-                        );
-                        cq_create = 1'b1;
-                        respond_qop = 1'b1;
-                    end
-
-                    OP_DELETE_SQ: begin
-                        if (step_reg == 3'd2) begin
-                            last        = 1'b1;
-                            respond_qop = 1'b1;
-                            if (sq_out_reg == {OUT_W{1'b0}}) begin
-                                sq_remove = 1'b1;
-                                del_done  = 1'b1;
-                            end else begin
-                                sq_mark_delete = 1'b1;
-                            end
-                        end
-                    end
-
-                    OP_DELETE_CQ: begin
-                        last        = 1'b1;
-                        respond_qop = 1'b1;
-                        if (cq_in_use) begin
-                            rsp_status = `RNV_QRES_CQ_IN_USE;
-                        end else begin
-                            cq_remove = 1'b1;
-                        end
-                    end
-
-                    OP_DEFER: begin
-                        if (step_reg == 3'd2) begin
-                            decide      = 1'b1;
-                            decide_ok   = (cq_infl_reg != {INFL_W{1'b0}});
-                            respond_qop = 1'b1;
-                            rsp_status  = decide_ok ? `RNV_QRES_OK : `RNV_QRES_NOT_OUT;
-                        end
-                        if (step_reg == 3'd3) begin
-                            last = 1'b1;
-                            if (ok_reg) begin
-                                mem_ce = 1'b1;
-                                mem_we = 1'b1;
-                                mem_queue = op_cq_reg;
-                                mem_word = WORD_CQ_PTR;
-                                mem_wdata = cq_word(
-                                    cq_tail_reg,
-                                    cq_head_reg,
-                                    cq_phase_reg,
-                                    cq_infl_reg - INFL_ONE,
-                                    cq_size_reg,
-                                    cq_vector_reg,
-                                    cq_ien_reg
-                                );
-                                block_write = 1'b1;
-                            end
-                        end
-                    end
-
-                    OP_CLAIM: begin
-                        case (step_reg)
-                            3'd1: begin
-                                mem_ce   = 1'b1;
-                                mem_word = WORD_SQ_PTR;
-                            end
-                            3'd2: begin
-                                mem_ce   = 1'b1;
-                                mem_word = WORD_SQ_BASE;
-                            end
-                            3'd4: begin
-                                respond_claim = 1'b1;
-                                load_addr     = 1'b1;
-                                if (credit_none_held && entries_held) begin
-                                    block_write = 1'b1;
-                                    block_value = 1'b1;
-                                end
-                            end
-                            3'd5: begin
-                                if (grant_reg == {CNT_W{1'b0}}) begin
-                                    last = 1'b1;
-                                end else begin
-                                    mem_ce = 1'b1;
-                                    mem_we = 1'b1;
-                                    mem_word = WORD_SQ_PTR;
-                                    mem_wdata = sq_word(
-                                        sq_tail_reg,
-                                        fetch_next,
-                                        sq_head_reg,
-                                        sq_out_reg + {{(OUT_W - CNT_W) {1'b0}}, grant_reg},
-                                        sq_size_reg
-                                    );
-                                    work_write = 1'b1;
-                                    work_value = (sq_tail_reg != fetch_next);
-                                end
-                            end
-                            3'd6: begin
-                                last = 1'b1;
-                                mem_ce = 1'b1;
-                                mem_we = 1'b1;
-                                mem_queue = op_cq_reg;
-                                mem_word = WORD_CQ_PTR;
-                                mem_wdata = cq_word(
-                                    cq_tail_reg,
-                                    cq_head_reg,
-                                    cq_phase_reg,
-                                    cq_infl_reg + {{(INFL_W - CNT_W) {1'b0}}, grant_reg},
-                                    cq_size_reg,
-                                    cq_vector_reg,
-                                    cq_ien_reg
-                                );
-                            end
-                            default: begin
-                            end
-                        endcase
-                    end
-
-                    OP_CONSUME: begin
-                        if (step_reg == 3'd3) begin
-                            last = 1'b1;
-                            mem_ce = 1'b1;
-                            mem_we = 1'b1;
-                            mem_word = WORD_SQ_PTR;
-                            mem_wdata = sq_word(sq_tail_reg, sq_fetch_reg, head_next, sq_out_reg,
-                                                sq_size_reg);
-                            respond_consume = 1'b1;
-                        end
-                    end
-
-                    OP_POST: begin
-                        case (step_reg)
-                            3'd1: begin
-                                mem_ce    = 1'b1;
-                                mem_queue = op_cq_reg;
-                                mem_word  = WORD_CQ_BASE;
-                            end
-                            3'd2: begin
-                                mem_ce   = 1'b1;
-                                mem_word = WORD_SQ_PTR;
-                            end
-                            3'd3: begin
-                                respond_post     = 1'b1;
-                                rsp_busy         = op_deferred_reg && credit_none;
-                                load_addr        = 1'b1;
-                                load_post_fields = 1'b1;
-                            end
-                            3'd4: begin
-                                if (post_busy_reg) begin
-                                    last = 1'b1;
-                                end else begin
-                                    mem_ce = 1'b1;
-                                    mem_we = 1'b1;
-                                    mem_queue = op_cq_reg;
-                                    mem_word = WORD_CQ_PTR;
-                                    mem_wdata = cq_word(
-                                        cq_tail_next,
-                                        cq_head_reg,
-                                        cq_phase_reg ^ cq_wrap,
-                                        op_deferred_reg ? cq_infl_reg : (cq_infl_reg - INFL_ONE),
-                                        cq_size_reg,
-                                        cq_vector_reg,
-                                        cq_ien_reg
-                                    );
-                                end
-                            end
-                            3'd5: begin
-                                last = 1'b1;
-                                mem_ce = 1'b1;
-                                mem_we = 1'b1;
-                                mem_word = WORD_SQ_PTR;
-                                mem_wdata = sq_word(
-                                    sq_tail_reg,
-                                    sq_fetch_reg,
-                                    sq_head_reg,
-                                    sq_out_reg - OUT_ONE,
-                                    sq_size_reg
-                                );
-                                if (op_deleting_reg && (sq_out_reg == OUT_ONE)) begin
-                                    sq_remove = 1'b1;
-                                    del_done  = 1'b1;
-                                end
-                            end
-                            default: begin
-                            end
-                        endcase
-                    end
-
-                    default: begin
-                        last = 1'b1;
-                    end
-                endcase
-            end
-        end
-    end
-
-    // Sequence operations
-    always @(posedge clk) begin
-        if (clear) begin
-            accept_reg     <= {NUM_PORTS{1'b0}};
-            accept_idx_reg <= PORT_QOP;
-            active_reg     <= 1'b0;
-            step_reg       <= {STEP_W{1'b0}};
-            kind_reg       <= OP_UNKNOWN;
-            pre_fail_reg   <= 1'b0;
-            ok_reg         <= 1'b0;
-            post_busy_reg  <= 1'b0;
-            rd_valid_reg   <= 1'b0;
-            op_qid_reg     <= {QID_W{1'b0}};
-            op_cq_reg      <= {QID_W{1'b0}};
-        end else begin
-            accept_reg <= arb_take ? arb_grant : {NUM_PORTS{1'b0}};
-            if (arb_take) begin
-                accept_idx_reg <= arb_grant_idx;
-            end
-            rd_valid_reg <= mem_ce && !mem_we;
-
-            if (start) begin
-                active_reg   <= 1'b1;
-                step_reg     <= 3'd1;
-                kind_reg     <= sel_kind;
-                pre_fail_reg <= pre_fail;
-                op_qid_reg   <= sel_qid;
-                op_cq_reg    <= sel_cq;
-            end else if (active_reg) begin
-                if (last) begin
-                    active_reg <= 1'b0;
-                end
-                step_reg <= step_reg + 3'd1;
-            end
-
-            if (decide) begin
-                ok_reg <= decide_ok;
-            end
-            if (respond_post) begin
-                post_busy_reg <= rsp_busy;
-            end
-        end
-    end
-
-    // Keep the operation arguments
-    always @(posedge clk) begin
-        if (start) begin
-            op_value_reg      <= qop_value[PTR_W-1:0];
-            op_value_high_reg <= value_high;
-            op_count_reg      <= sel_count;
-            op_deferred_reg   <= post_deferred;
-            op_deleting_reg   <= look_sq_deleting;
-            op_vector_reg     <= qop_vector;
-            op_ien_reg        <= qop_ien;
-        end
-        if (respond_claim) begin
-            grant_reg <= grant;
-        end
-    end
-
-    // Capture words read in the previous cycle
-    always @(posedge clk) begin
-        rd_word_reg <= mem_word;
-        if (rd_valid_reg) begin
-            case (rd_word_reg)
-                WORD_SQ_PTR: begin
-                    sq_tail_reg  <= mem_rdata[SQ_TAIL_LSB+:PTR_W];
-                    sq_fetch_reg <= mem_rdata[SQ_FETCH_LSB+:PTR_W];
-                    sq_head_reg  <= mem_rdata[SQ_HEAD_LSB+:PTR_W];
-                    sq_out_reg   <= mem_rdata[SQ_OUT_LSB+:OUT_W];
-                    sq_size_reg  <= mem_rdata[SQ_SIZE_LSB+:PTR_W];
-                end
-                WORD_CQ_PTR: begin
-                    cq_tail_reg   <= mem_rdata[CQ_TAIL_LSB+:PTR_W];
-                    cq_head_reg   <= mem_rdata[CQ_HEAD_LSB+:PTR_W];
-                    cq_phase_reg  <= mem_rdata[CQ_PHASE_BIT];
-                    cq_infl_reg   <= mem_rdata[CQ_INFL_LSB+:INFL_W];
-                    cq_size_reg   <= mem_rdata[CQ_SIZE_LSB+:PTR_W];
-                    cq_vector_reg <= mem_rdata[CQ_VEC_LSB+:VEC_W];
-                    cq_ien_reg    <= mem_rdata[CQ_IEN_BIT];
-                end
-                default: begin
-                    base_reg <= mem_rdata[PAGE_W-1:0];
-                end
-            endcase
-        end
-    end
+    // Hold the sequencer state and the words read
+    rnv_qctx_state u_state (
+        .clk             (clk),
+        .clear           (clear),
+        .arb_take        (arb_take),
+        .arb_grant       (arb_grant),
+        .arb_grant_idx   (arb_grant_idx),
+        .start           (start),
+        .last            (last),
+        .sel_kind        (sel_kind),
+        .pre_fail        (pre_fail),
+        .sel_qid         (sel_qid),
+        .sel_cq          (sel_cq),
+        .sel_count       (sel_count),
+        .qop_value_low   (qop_value[PTR_W-1:0]),
+        .value_high      (value_high),
+        .post_deferred   (post_deferred),
+        .look_sq_deleting(look_sq_deleting),
+        .qop_vector      (qop_vector),
+        .qop_ien         (qop_ien),
+        .decide          (decide),
+        .decide_ok       (decide_ok),
+        .respond_claim   (respond_claim),
+        .respond_post    (respond_post),
+        .rsp_busy        (rsp_busy),
+        .grant           (grant),
+        .mem_ce          (mem_ce),
+        .mem_we          (mem_we),
+        .mem_word        (mem_word),
+        .mem_rdata       (mem_rdata),
+        .accept          (accept),
+        .accept_idx      (accept_idx),
+        .active          (active),
+        .op_step         (op_step),
+        .op_kind         (op_kind),
+        .op_refused      (op_refused),
+        .op_ok           (op_ok),
+        .post_busy       (post_busy),
+        .op_qid          (op_qid),
+        .op_cq           (op_cq),
+        .op_value        (op_value),
+        .op_value_high   (op_value_high),
+        .op_count        (op_count),
+        .op_deferred     (op_deferred),
+        .op_deleting     (op_deleting),
+        .op_vector       (op_vector),
+        .op_ien          (op_ien),
+        .op_grant        (op_grant),
+        .sq_tail         (sq_tail),
+        .sq_fetch        (sq_fetch),
+        .sq_head         (sq_head),
+        .sq_out          (sq_out),
+        .sq_size         (sq_size),
+        .cq_tail         (cq_tail),
+        .cq_head         (cq_head),
+        .cq_phase        (cq_phase),
+        .cq_infl         (cq_infl),
+        .cq_size         (cq_size),
+        .cq_vector       (cq_vector),
+        .cq_ien          (cq_ien),
+        .base            (base),
+        .rd_sq_head      (rd_sq_head)
+    );
 
     rnv_ram_sp #(
         .DEPTH (MEM_DEPTH),
@@ -935,13 +527,13 @@ module rnv_qctx (
             rsp_addr_reg <= entry_addr;
         end
         if (load_post_fields) begin
-            post_phase_reg  <= cq_phase_reg;
-            post_sqhd_reg   <= mem_rdata[SQ_HEAD_LSB+:PTR_W];
-            post_vector_reg <= cq_vector_reg;
-            post_ien_reg    <= cq_ien_reg;
+            post_phase_reg  <= cq_phase;
+            post_sqhd_reg   <= rd_sq_head;
+            post_vector_reg <= cq_vector;
+            post_ien_reg    <= cq_ien;
         end
         if (del_done) begin
-            del_done_qid_reg <= op_qid_reg;
+            del_done_qid_reg <= op_qid;
         end
     end
 

@@ -12,6 +12,23 @@ the order the store accepts them, and each finishes its last write before the
 next is accepted, so every read-modify-write is atomic and no client ever sees a
 half-updated queue.
 
+Modules
+-------
+
+======================  ===========================================================
+module                  contents
+======================  ===========================================================
+``rnv_qctx``            port arbiter, request select, SRAM, response registers
+``rnv_qctx_open``       decode and check of the accepted request, and the step 0
+                        SRAM access or refusal
+``rnv_qctx_step``       steps 1 to 6 of every operation, which drive the SRAM, the
+                        flag updates and the responses
+``rnv_qctx_state``      sequencer state, operation arguments and the words read
+                        from the SRAM
+``rnv_qctx_flags``      the per-queue flops described below
+``rnv_qctx_calc``       ring arithmetic
+======================  ===========================================================
+
 Memory layout
 -------------
 

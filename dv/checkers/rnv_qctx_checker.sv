@@ -235,9 +235,12 @@ endmodule
 
 bind rnv_qctx rnv_qctx_checker u_checker (
     .*,
-    .sq_valid   (u_flags.sq_valid_reg),
-    .sq_deleting(u_flags.sq_deleting_reg),
-    .sq_blocked (u_flags.sq_blocked_reg),
-    .cq_valid   (u_flags.cq_valid_reg),
-    .cq_blocked (u_flags.cq_blocked_reg)
+    .active_reg  (u_state.active_reg),
+    .rd_valid_reg(u_state.rd_valid_reg),
+    .rd_word_reg (u_state.rd_word_reg),
+    .sq_valid    (u_flags.sq_valid_reg),
+    .sq_deleting (u_flags.sq_deleting_reg),
+    .sq_blocked  (u_flags.sq_blocked_reg),
+    .cq_valid    (u_flags.cq_valid_reg),
+    .cq_blocked  (u_flags.cq_blocked_reg)
 );

@@ -120,6 +120,27 @@
 `define RNV_QRES_CQ_IN_USE   4'd9
 `define RNV_QRES_NOT_OUT     4'd10
 
+// Queue context store operation kinds
+`define RNV_QCTX_OP_W          4
+`define RNV_QCTX_OP_SQ_TAIL    4'd0
+`define RNV_QCTX_OP_CQ_HEAD    4'd1
+`define RNV_QCTX_OP_CREATE_SQ  4'd2
+`define RNV_QCTX_OP_CREATE_CQ  4'd3
+`define RNV_QCTX_OP_DELETE_SQ  4'd4
+`define RNV_QCTX_OP_DELETE_CQ  4'd5
+`define RNV_QCTX_OP_DEFER      4'd6
+`define RNV_QCTX_OP_CLAIM      4'd7
+`define RNV_QCTX_OP_CONSUME    4'd8
+`define RNV_QCTX_OP_POST       4'd9
+`define RNV_QCTX_OP_UNKNOWN    4'd10
+
+// Queue context store words of one queue
+`define RNV_QCTX_WORD_W        2
+`define RNV_QCTX_WORD_SQ_PTR   2'd0
+`define RNV_QCTX_WORD_SQ_BASE  2'd1
+`define RNV_QCTX_WORD_CQ_PTR   2'd2
+`define RNV_QCTX_WORD_CQ_BASE  2'd3
+
 // Event log types
 `define RNV_EVT_W            4
 `define RNV_EVT_BAD_DB       4'd1
