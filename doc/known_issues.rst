@@ -45,7 +45,9 @@ Limits of the proofs and models
 Design weaknesses
 -----------------
 
-* The hold slack after routing is 11.6 ps at the fast corner (``make pnr``), and the layout needed a macro halo of 5 um and a placement density of 0.50 to close.
+* The layout needed a macro halo of 5 um and a placement density of 0.50 to close.
+  Its 41.2 ps of hold slack at the fast corner rests on a hold repair margin of
+  50 ps, which adds about 6,900 std cells of hold buffering (``make pnr``).
 * Dispatch to the PRP walker is in fetch order, so one command waiting for a PRP
   list slot (8 in the pool) or a place in the 4-deep H2M write queue holds every
   media command behind it. With 16 KiB commands the busy-tag count stays near 30 to

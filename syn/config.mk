@@ -23,6 +23,11 @@ export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Hold repair margin, in ps
+# Routing takes back about 8 ps of hold slack after the last repair, and a
+# repair to zero left 10 ps at the fast corner, so hold is repaired to 50 ps.
+export HOLD_SLACK_MARGIN = 50
+
 # Floorplan and placement
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1

@@ -99,7 +99,7 @@ Makefile.
 | completion latency, done or last data B to CQ AW | at most 12 cycles | 12 cycles, worst of 50 | `make test` (`top_completion_latency_idle_s1`) |
 | flip-flops outside SRAM macros | at most 11,000 | 9,999 | `make synth` |
 | worst setup slack after synthesis, 333 MHz slow corner | 0 or more | +325 ps | `make synth` |
-| layout: setup and hold slack, router DRC | 0 or more, 0 | +1213 ps, +11.6 ps, 0 violations | `make pnr` |
+| layout: setup and hold slack, router DRC | 0 or more, 0 | +1197 ps, +41.2 ps, 0 violations | `make pnr` |
 | netlists equal to the RTL | proved | synthesized and routed both proved | `make -C syn equiv-synth equiv-route` |
 | completion invariants at 4 CQ slots, 2 SQs, 4 tags | proved | proved unbounded by k-induction (depth 4, 9 and 10) | `make formal` |
 | mutants | every one killed or proved equivalent | 28 killed, 2 proved equivalent | `make mutants` |
