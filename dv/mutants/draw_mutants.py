@@ -69,6 +69,8 @@ def main():
     parser.add_argument("--units", default="dv/mutants/units.txt")
     parser.add_argument("--seed", default="1")
     parser.add_argument("--only", default="", help="draw for these units only, comma separated")
+    parser.add_argument("--again", type=int, default=0,
+                        help="draw this many more rows for units already drawn, with --seed other than 1")
     args = parser.parse_args()
 
     units = []
@@ -85,8 +87,12 @@ def main():
     taken = {(row["file"], row["line"]) for row in existing}
     drawn_units = {row["unit"] for row in existing}
     wanted = set(args.only.split(",")) if args.only else None
-    units = [unit for unit in units if unit[0] not in drawn_units and (wanted is None or unit[0] in wanted)]
-    next_id = len(existing) + 1
+    if args.again:
+        units = [(unit[0], args.again) + unit[2:] for unit in units]
+    else:
+        units = [unit for unit in units if unit[0] not in drawn_units]
+    units = [unit for unit in units if wanted is None or unit[0] in wanted]
+    next_id = max([int(row["id"][1:]) for row in existing] + [0]) + 1
 
     new_rows = []
     for unit, count, test, files in units:
