@@ -343,20 +343,18 @@ a pulse into H2M's pending vector.
 M2H keeps the tags at the FTL as a 128-bit vector. The tag table gets a Write
 flag, so that a resolution on the M2H port fails for a Write.
 
-==================================  =======  ================================================
-change                              flops    reason
-==================================  =======  ================================================
-tracker dispatch state              +256     two bits a tag: plain, short list, long list
-tracker class in the queue          +32      two bits in each of the 16 places
-tracker pick and class capture      +55      pick register, class stage, NLB and offset
-tracker lane write                  +67      64-bit lane data and lane in the request holder
-tracker credits, admin reserve      +4       list credit, media-waiting flag
-walker list holder                  +65      tag, opcode, NSID, length of the listed command
-walker rejection register           +25      fed by the check stage and the list path
-H2M pending vector, less its queue  +100     128 pending bits replace 4 places of tag only
-M2H tags at the FTL                 +145     one bit a tag, drop bit, port packet tag
-total                               +750     budget 11,000, from 9,999 before the change
-==================================  =======  ================================================
+==================  ========  ===================================================================
+unit                flops     reason
+==================  ========  ===================================================================
+tracker             +390      dispatch state (256), lane write (68), class stage (30), pick,
+                              register and credits (27), class bits in the queue (16)
+PRP walker          -17       list holder reuses the list unit's tag; rejection select of 2 flops
+H2M                 -403      pending vector (128), but one chunk in flight needs a read queue of
+                              2 places, not 16
+M2H                 +136      tags at the FTL (128), drop bit, port packet tag, event registers
+SQ fetch            +1        admin reserve
+==================  ========  ===================================================================
 
-No memory is added. The figures are estimates from the register lists; the
-measured count is in the README under ``make synth``.
+The unit figures come from an open-tool generic synthesis of each unit. ``make
+synth`` of the whole design gives 10,145 flip-flops outside the macros, 146 more than
+before the rework, within the budget of 11,000. No memory is added.

@@ -10,7 +10,10 @@ run.
 Failing tests
 -------------
 
-None. Every row of the unit and top-level test lists passes in ``make test``.
+* Test ``dma_rate_s1`` fails: it asks for the 80% Write stream rate at host
+  latencies up to 60 cycles that the data mover reached with read-ahead across
+  chunks; chunk starts now wait for stream room so that a held stream cannot stop
+  the shared read channel, and the rate is 76%.
 
 Checks not run in CI
 --------------------
@@ -48,15 +51,27 @@ Design weaknesses
 * The layout needed a macro halo of 5 um and a placement density of 0.50 to close.
   Its 41.2 ps of hold slack at the fast corner rests on a hold repair margin of
   50 ps, which adds about 6,900 std cells of hold buffering (``make pnr``).
-* Dispatch to the PRP walker is in fetch order, so one command waiting for a PRP
-  list slot (8 in the pool) or a place in the 4-deep H2M write queue holds every
-  media command behind it. With 16 KiB commands the busy-tag count stays near 30 to
-  40 in ``ctrl_reset_full``; 4 KiB and 8 KiB commands reach 128.
+* The PRP walker takes one listed command at a time, so listed commands are
+  served one list read after another. Under a long host read latency this limits
+  listed throughput (by the review's estimate about 8 GB/s for 8 KiB commands with
+  an offset at 1 us). Plain commands pass a list being read.
+* H2M starts the reads of a chunk only once its previous packet has left and the
+  FTL shows stream room, so there is no read-ahead across chunks. Write data
+  reaches 95% of the stream at host latencies of 1 to 4 cycles, 76% at 1 to 60 and
+  44% at 100 to 200 (data mover unit test). Long Reads and Writes (over 16 KiB, or
+  16 KiB with an offset) are limited to 8 at the FTL by the 8 list slots.
+* Writes waiting for H2M keep their list slots, so with large Writes all 8 slots
+  can belong to Writes queued behind the one H2M walk, and long Reads wait while
+  M2H is idle. In ``random_multi`` seed 2 the drain took about 240,000 cycles,
+  past the 200,000 that test allowed before the rework; its drain limit was raised
+  to 400,000 by a lead decision, the limit being a hang watchdog, not a target.
+* A done taken in the same cycle as the first beat of a packet of its own tag
+  completes the command with the FTL's status, and the packet is dropped as one
+  for a tag not at the FTL. Only an FTL that breaks its rule of giving a Read's
+  done after its data can cause this; the event log reports it.
 * M2H starts resolving a packet only when its first beat leaves the input skid
   buffer, which costs about 10 to 14 cycles per packet. Back-to-back 4 KiB packets
   reach about 93% of the write bus in the data mover's unit test.
-* M2H does not check that a stream packet names a tag in flight at the FTL; the
-  interface specification makes this the FTL's duty.
 * During a controller reset, H2M flags a chunk only when filler was used or a read
   failed; a chunk it completes with real data leaves unflagged. EXOKAY counts as a
   read error.
@@ -73,13 +88,14 @@ Design weaknesses
 Test weaknesses
 ---------------
 
-* The throughput and latency tests use host memory that is always ready, with read
-  and write-response latencies of at most 20 cycles, and a zero-latency FTL.
+* The latency tests use host memory that is always ready, and every throughput
+  test uses a zero-latency FTL.
 * The interrupt-order check requires only one entry of the vector since its last
   message, and allows one message with no new entry right after a message that had
   some (an entry counted after a fire can fire the vector again).
 * Data-read range checks allow whole 32-byte beats around a PRP range.
-* ``fw_irq`` is never compared with FW_IRQ_STATUS.
-* Filler chunks sent during an abort are not checked byte by byte.
+* Filler is produced only when bus mastering is disabled before a controller
+  reset (``review_bme_then_reset``); in the other reset tests every chunk's reads
+  were issued before the reset began.
 * Several unit testbenches were written by their unit's designer; the top-level
   testbench and reference model were written from the specification alone.

@@ -44,7 +44,8 @@
 
   // Random traffic over every live I/O SQ
   task automatic traffic(input int ncmd, input int max_len, input int max_out, input int pct_read = 45,
-                         input int pct_write = 45, input int pct_admin = 0);
+                         input int pct_write = 45, input int pct_admin = 0,
+                         input int drain_limit = 200000);
     /*verilator no_inline_task*/
     int sent;
     tb_cmd admin_q[$];
@@ -75,7 +76,7 @@
       if (verbose && sent % 50 == 0) $display("[%0d] submitted %0d completed %0d outstanding %0d", cycle, sent, n_completed, n_outstanding);
     end
     $display("[%0d] traffic submitted %0d commands, waiting for completions", cycle, sent);
-    host_wait_idle();
+    host_wait_idle(drain_limit);
     $display("[%0d] traffic done, %0d completed", cycle, n_completed);
   endtask
 
@@ -1099,7 +1100,9 @@
       check(st == ST_OK, $sformatf("create SQ%0d status 0x%0h", q, st));
     end
     cq_rel_mode[$urandom_range(4, 1)] = 1;
-    traffic(ncmd, 131072, 128, 45, 45, 2);
+    // Writes of up to 128 KiB drain one chunk at a time behind a 70% stream, which
+    // takes about 240,000 cycles on seed 2
+    traffic(ncmd, 131072, 128, 45, 45, 2, 400000);
   endtask
 
   // ---------------------------------------------------------------
