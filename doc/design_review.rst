@@ -4,7 +4,9 @@ Design review
 The architecture was reviewed before any RTL was written by working concrete
 cases through it: operations meeting on one queue, full queues, errors and resets
 in mid-operation, and the latency and area budgets. A second review of the plan
-added the rows marked S. Each row gives the failing case, its severity, the fix in
+added the rows marked S. The rework of media dispatch and PRP list storage was
+reviewed the same way before its RTL was written, by a reviewer who got only the
+specification and the reworked plan; its rows are marked D. Each row gives the failing case, its severity, the fix in
 the design and what covers it now: top-level tests by name, unit tests, proofs and
 the protocol models.
 
@@ -171,3 +173,93 @@ the protocol models.
        address and not its second.
      - dma unit test (short second segments); the M2H checker's
        ``a_no_write_after_done``
+   * - D1
+     - A lane write of a short PRP list reads the command word into the tracker's
+       shared response register; a firmware read granted before the write-back
+       replaced it, so another tag's word was written back over the listed command.
+     - critical
+     - From a lane write's read until its write-back the store serves no other read.
+     - tracker unit test (lane writes beside firmware rereads); ``dispatch_random``
+   * - D2
+     - With a registered list-free level and a registered pick, a second listed
+       command could be loaded before the level fell, breaking the one-list-at-a-time
+       rule and the free-slot promise.
+     - critical
+     - The tracker holds one list credit, returned by a pulse when the listed command
+       leaves the walker; no level is used.
+     - tracker unit test (list credit); walker checker (one listed command);
+       ``dispatch_list_slots``
+   * - D3
+     - A store or tag-table request accepted by the tracker was dropped by the
+       controller-reset clear, and the walker waited for its answer forever after the
+       next enable.
+     - critical
+     - Every accepted request is served and answered, also across the clear.
+     - tracker unit test (requests 0 to 5 cycles before a clear); prp unit test;
+       ``ctrl_reset_full``
+   * - D4
+     - With the FTL holding its command ready low, I/O SQs took all 128 tags and an
+       admin command was never fetched.
+     - critical
+     - While a media command waits for dispatch, I/O SQs keep four tags free for the
+       admin SQ.
+     - sq_fetch and tracker unit tests; ``dispatch_admin_blocked``,
+       ``dispatch_admin_reserve``
+   * - D5
+     - Write data reads whose data the FTL would not take stopped the shared read
+       channel, so SQ fetches and list reads stopped behind them.
+     - critical
+     - H2M starts a chunk's reads only when no chunk of its own is unsent and the FTL
+       shows stream room; the FTL then takes the packet with bounded stalls
+       (specified).
+     - dma unit test (chunk start rule); ``dispatch_h2m_blocked``; FTL model check of
+       the rule
+   * - D6
+     - A Read packet paused mid-way held the single write ID, and CQ entries and
+       MSI-X messages behind it.
+     - major
+     - Specified: the FTL sends a started packet with gaps of at most 16 cycles.
+     - FTL model (obeys the bound in every test)
+   * - D7
+     - An early Write done was held until the Write's data left; with many Writes
+       pending that could be long, and every later done waited behind it.
+     - major
+     - M2H names the held done's Write and H2M starts it next.
+     - dma unit test; ``review_early_write_done``
+   * - D8
+     - A rejection waited behind a media command that waited for the FTL.
+     - major
+     - Rejections have their own register, fed by the check stage and the list path.
+     - prp unit test; ``check_table``
+   * - D9
+     - The tag check made at the M2H state machine came late: a first beat in the
+       cycle of its command transfer passed, and a done taken while the packet sat in
+       the skid buffer dropped the packet.
+     - major
+     - The tag is checked when the first beat is accepted at the port and a drop bit
+       travels with the packet; a done waits for a packet of its tag open at the
+       port.
+     - dma unit test (done and first beat in one cycle); ``dispatch_ftl_faults``
+   * - D10
+     - A dropped done or packet for a tag not at the FTL set the error bit of the
+       (reused) tag, so an innocent command completed with Data Transfer Error.
+     - major
+     - Only faults of a tag at the FTL set its error bit; every fault is logged.
+     - dma unit test; ``dispatch_ftl_faults``
+   * - D11
+     - A change of LBADS between fetch and check made tracker and walker class a
+       command differently.
+     - minor
+     - The tracker's class travels with the command and the walker rejects a mismatch
+       with Invalid Field; specified.
+     - prp unit test (class mismatch); tracker unit test (classification corners)
+   * - D12
+     - The flop estimate of the plan left items out.
+     - minor
+     - Estimate corrected; the synthesized count is the figure that counts.
+     - ``make synth``
+   * - D13
+     - One listed command at a time limits listed throughput under long host latency.
+     - minor
+     - Accepted and listed in the known issues.
+     - known issues

@@ -131,7 +131,8 @@ chunks may come in any order. A packet, once started, is always finished.
 
 On ``m_axis_h2m`` the block sends each Write's chunks in order, after the FTL
 accepted the Write's media command. Writes are sent in no set order, except that
-a Write whose done the block holds is sent next. The host read channel is shared
+once the block holds a Write's done, H2M starts that Write after the Write in
+progress and at most three more that it had already chosen. The host read channel is shared
 with SQ fetches and list reads, so H2M starts the host reads of a chunk only when
 no other chunk of its own is started and unsent, and only in a cycle where
 ``m_axis_h2m_tready`` is high while ``tvalid`` is low. Having shown ``tready`` so,
@@ -188,8 +189,9 @@ names a tag not at the FTL is accepted and dropped, and logs FTL_PROTOCOL with t
 tag. A dropped done or packet that names a tag not at the FTL changes no command's
 completion. A packet dropped for a tag at the FTL (a Write, or a chunk outside the
 command) and a packet that ends early or late give that command Data Transfer
-Error. While a controller reset is in progress, dones and packets are discarded
-without FTL_PROTOCOL. The block holds ``s_media_done_ready`` low for
+Error. While the controller is not ready (from reset or a controller reset until
+CSTS.RDY is 1 again) and during a controller reset, dones and packets are accepted
+and discarded without FTL_PROTOCOL. The block holds ``s_media_done_ready`` low for
 a tag while a packet of that tag is in progress on ``s_axis_m2h``, so that no
 beat of a command is written after its completion. A packet that is dropped
 leaves host memory unchanged.

@@ -57,14 +57,30 @@ FTL model          Accepts media commands with random backpressure and checks ea
                    back to back, or freeze every accepted command (no data, no done). It
                    counts the commands at the FTL and keeps the largest count. It can
                    inject a packet or a done naming a chosen tag, or the tag of the done
-                   it has just had taken, and predicts one FTL_PROTOCOL event for each.
-                   While a fault names a tag, the model takes no media command of that
-                   tag, so the tag stays away from the FTL.
+                   it has just had taken, and predicts one FTL_PROTOCOL event for each
+                   when its first beat or the done is taken. A fault packet taken while
+                   its tag is at the FTL, with no done of that tag taken in the same
+                   cycle, gives the command Data Transfer Error. While a fault names a
+                   tag, the model takes no media command of that tag, so the tag stays
+                   away from the FTL. Faults wait while CC.EN is cleared, and one taken
+                   then fails the test, because a controller reset logs no event.
+                   Once the model has shown ``m_axis_h2m_tready`` high with ``tvalid``
+                   low, it owes the next H2M packet, and until that packet's last beat
+                   it holds ``tready`` low for at most 16 cycles at a time. Holds of
+                   H2M, asked by a test or drawn at random, start only at a packet
+                   boundary. Inside an M2H packet, ``tvalid`` is low for at most 16
+                   cycles at a time after the first beat. While the done of a Write with
+                   data still to send is held, the next H2M packet must be that Write's.
+                   Only a packet owed before the hold began (shown ``tready`` up to that
+                   cycle) may come first. A Read's done is queued only after the last
+                   beat of every chunk of the Read.
 firmware model     Serves the event log and the mailbox through the firmware slave:
                    ENABLE, SHUTDOWN and CTRL_RESET, queue create and delete by queue
                    operations, Identify (a 4 KiB pattern written into host memory),
                    Get and Set Features, a deferred Asynchronous Event Request posted on
                    an invalid doorbell, and Invalid Command Opcode for everything else.
+                   It fails the test if it writes NS_CFG while an I/O Read or Write is
+                   outstanding, unless the test expects the Invalid Field that may follow.
                    It checks that every mailbox command is outstanding, offered once,
                    not a media command, and carries the 16 dwords the host wrote. When
                    idle it waits for ``fw_irq`` and polls only every 1,024 cycles. After
@@ -84,7 +100,11 @@ H2M monitor        Checks every byte of every H2M packet against host memory and
                    issued carries the host data, and any other byte is zero, may only
                    appear during a controller reset, and needs ``tuser[5]``. Bytes of a
                    beat that answered SLVERR are not compared, and a chunk with such a
-                   beat and no filler is checked only for its flag.
+                   beat and no filler is checked only for its flag. A Write's chunk
+                   counts as started at the first ID 2 read of a beat that holds bytes of
+                   that chunk and of no other. At that read the FTL must have shown
+                   ``tready`` high with ``tvalid`` low since the last H2M packet ended,
+                   and no other chunk may be started and not yet sent.
 reference model    Predicts each command's completion: status from the check table, the
                    FTL's status, injected data errors or the admin rules, DW0, and that
                    SQHD lies between the last known head and the tail doorbell and has
@@ -154,11 +174,16 @@ Decisions where the specification leaves room
   such tag must each be taken within 300 cycles. Each must log FTL_PROTOCOL with its
   tag, unless the event log reports a lost event, because the two arrive from one
   source within a few cycles.
-- A packet naming a live Write's tag, or a chunk outside a live Read, may or may not
-  turn that command's status into Data Transfer Error, so both that status and the
-  FTL's are accepted for it.
 - The FTL model holds ``m_axis_h2m_tready`` low only while no early Write done is
   offered, because the FTL must go on taking H2M data while such a done is held.
+- The FTL owes the next H2M packet from the first cycle in which it shows ``tready``
+  high with ``tvalid`` low after a packet has ended, even if that packet starts much
+  later, so a hold asked for while a packet is owed starts after that packet.
+- A Write's done counts as held from the first cycle in which it is valid while
+  ``s_media_done_ready`` is low and the Write has chunks left to send. A packet of
+  another Write may start first only if the FTL had shown ``tready`` high with
+  ``tvalid`` low up to that cycle and no packet was in progress, because the block
+  may have started that chunk's reads before it saw the done.
 - No list slot count is specified, so only 4 KiB and 16 KiB Reads (no list, or a
   list of three entries) must reach 128 at the FTL at once. For 64 KiB and 128 KiB
   Reads ``dispatch_tags`` prints the count and checks completion only.
@@ -317,15 +342,24 @@ dispatch_admin_blocked    The FTL holds ``m_media_cmd_ready`` low while 24 media
                           waiting, an Identify, an Abort, a Get Features and two Dataset
                           Management commands on I/O SQs must complete within 20,000
                           cycles, and no media command may be taken. Three rounds.
+dispatch_admin_reserve    The FTL holds ``m_media_cmd_ready`` low, and eight I/O SQs of 128
+                          entries (4 KiB Reads and Writes, the rest Flushes, 1,016 in all)
+                          on four CQs of 512 entries are filled and rung. Once I/O fetch
+                          stops, BUSY_TAGS must be 124 to 127, because fetch goes on while
+                          more than four tags are free and the admin SQ needs one. Sixteen
+                          Identify, Abort and Get Features commands must then complete
+                          within 20,000 cycles with no media command taken. After the
+                          release every command must complete.
 dispatch_list_slots       The FTL freezes. Eight 64 KiB Reads reach it and keep their list
                           slots, a 32 KiB Read follows, and then 16 Reads of 4 KiB and 16
                           KiB (aligned, lists of three entries) on the same SQ, and in a
                           second round 4 KiB with an offset, 8 KiB and 12 KiB on two SQs.
                           Every short Read must reach the FTL within 20,000 cycles.
 dispatch_h2m_blocked      The FTL holds ``m_axis_h2m_tready`` low. Ten Writes of 4 to 64
-                          KiB are queued, then 18 Reads behind them on the same SQ and on
-                          another. Every Read must complete within 60,000 cycles while no
-                          H2M packet moves. Two rounds.
+                          KiB are queued, and the hold starts once the packet the FTL owed
+                          has ended. Then 18 Reads follow on the same SQ and on another.
+                          Every Read must complete within 60,000 cycles while no H2M packet
+                          moves and no Write with data left completes. Two rounds.
 dispatch_tags             128 Reads of ``+READ_KIB`` (4, 16, 64 or 128) on four SQs against
                           a frozen FTL. The test prints the largest number of commands at
                           the FTL, which must be 128 for 4 and 16 KiB, and then checks every
@@ -334,18 +368,23 @@ dispatch_tags             128 Reads of ``+READ_KIB`` (4, 16, 64 or 128) on four 
 dispatch_ftl_faults       A done and a packet naming a free tag, the tag of an AER held by
                           firmware, a tag whose done was taken in the cycle before, and a
                           tag done long ago; a packet naming a live Write; chunk 5 of a
-                          live 4 KiB Read. Each must be taken and log exactly one
+                          live 4 KiB Read; a packet naming another live Write with that
+                          Write's done offered in the first beat's cycle. The live Write
+                          and Read must complete with Data Transfer Error (0x0004), and the
+                          last Write too unless the block took its done no later than the
+                          first beat. Each fault must be taken and log exactly one
                           FTL_PROTOCOL event naming its tag, with no overflow. Host memory
                           is compared with a snapshot, and every byte outside CQ rings,
                           MSI-X messages and the PRP ranges of live Reads must be
                           unchanged. The AER stays outstanding, and every real command
                           completes once. ``+FAULT_MASK`` (hexadecimal, one bit per
-                          fault in the order the test sends them) runs some faults alone.
+                          fault) runs some faults alone.
 dispatch_random           150 media commands of 4 to 128 KiB, aligned and with PRP1
                           offsets, on six SQs and three CQs, with Identify, Abort, Get
                           Features and I/O Dataset Management mixed in. The FTL holds the
-                          command channel, H2M and dones for up to 2,500 cycles at random,
-                          releases dones back to back, and fails a few commands.
+                          command channel, H2M (between packets) and dones for up to 2,500
+                          cycles at random, releases dones back to back, and fails a few
+                          commands, some with an early Write done.
 ========================  ================================================================
 
 Interrupt, reset and mode tests

@@ -52,6 +52,7 @@ module tb_ftl (
   int m2h_beat;
   int m2h_beats;
   int m2h_send_beats;
+  bit m2h_send;
 
   bit h2m_active;
   int h2m_tag;
@@ -82,6 +83,18 @@ module tb_ftl (
   int hold_left[3];
   int stat_holds[3];
 
+  // Having shown tready with tvalid low, the FTL owes the next H2M packet whole, so H2M holds wait for a packet end
+  bit h2m_promised;
+  bit h2m_held;
+  int h2m_hold_due;
+  int h2m_low_run;
+  int m2h_low_run;
+
+  // Write whose done is held, and whether a packet owed before the hold may still come first
+  int held_tag;
+  int held_spare;
+  int stat_held_dones;
+
   // A fenced tag's media command is not taken, so an injected fault keeps its tag away from the FTL
   logic cmd_ready_q;
   logic [127:0] fence_q;
@@ -102,9 +115,14 @@ module tb_ftl (
   longint unsigned fault_done_taken;
   int fault_after_done;
   int fault_after_tag;
-  // offer the tag's own done once the fault packet's first beat is taken
+  // offer the tag's own done once the fault packet's first beat is taken, or together with that first beat
   bit fault_pkt_with_done;
+  bit fault_pkt_done_first;
+  bit m2h_first_now;
+  longint unsigned fault_first_offered;
   longint unsigned fault_with_done_offered;
+  // the last fault packet counted as naming a tag at the FTL when its first beat was taken
+  bit fault_pkt_at_ftl;
   int stat_fault_pkts;
   int stat_fault_dones;
 
@@ -144,6 +162,9 @@ module tb_ftl (
 
   function automatic void push_done(int tag, bit [14:0] status);
     done_t d;
+    if (tag_cmd[tag] != null && tag_cmd[tag].opcode == 2)
+      check(rd_chunks[tag].size() == 0 && !(m2h_active && m2h_tag == tag),
+            $sformatf("FTL model: done of Read tag %0d queued before every chunk was sent", tag));
     d.tag = tag;
     d.status = status;
     d.due = cycle + $urandom_range(ftl_done_lat_max, 0);
@@ -161,6 +182,7 @@ module tb_ftl (
       live[t] = 0;
     end
     at_ftl = 0;
+    held_tag = -1;
     fault_pkt_req = 0;
     fault_done_req = 0;
     fault_after_done = 0;
@@ -209,6 +231,12 @@ module tb_ftl (
       m2h_fault = 0;
       fault_pkt_active = 0;
       h2m_active = 0;
+      h2m_promised = 0;
+      h2m_held = 0;
+      h2m_hold_due = 0;
+      h2m_low_run = 0;
+      m2h_low_run = 0;
+      held_tag = -1;
       aborting = 0;
       cmd_waiting = 0;
       for (int k = 0; k < 3; k++) hold_left[k] = 0;
@@ -252,15 +280,27 @@ module tb_ftl (
         inject_done_taken = cycle;
       end
 
-      // start and count down random holds
+      // start and count down random holds, keeping an H2M hold for the next packet boundary
       for (int k = 0; k < 3; k++) begin
         if (hold_left[k] > 0) begin
           hold_left[k]--;
         end else if (ftl_hold_rate[k] > 0 && $urandom_range(999) < ftl_hold_rate[k]) begin
-          hold_left[k] = $urandom_range(ftl_hold_len[k], 1);
-          stat_holds[k]++;
+          if (k != 1) begin
+            hold_left[k] = $urandom_range(ftl_hold_len[k], 1);
+            stat_holds[k]++;
+          end else if (h2m_hold_due == 0) begin
+            h2m_hold_due = $urandom_range(ftl_hold_len[k], 1);
+          end
         end
       end
+
+      // note what the FTL has shown on both streams
+      if (h2m_tready && !h2m_tvalid && !h2m_active) h2m_promised = 1;
+      if (h2m_tready) h2m_low_run = 0;
+      else h2m_low_run++;
+      if (m2h_tvalid) m2h_low_run = 0;
+      else m2h_low_run++;
+      m2h_first_now = 0;
 
       // take media commands; one offered no later than the abort request must still be taken
       if (cmd_valid && !cmd_waiting) cmd_first = cycle;
@@ -297,7 +337,21 @@ module tb_ftl (
       // stream read chunks
       if (m2h_tvalid && m2h_tready) begin
         m2h_beat++;
-        if (m2h_beat == 1 && m2h_fault) fault_pkt_first = cycle;
+        if (m2h_beat == 1 && m2h_fault) begin
+          // predict the event when the first beat is taken, which is when the block checks the packet
+          fault_pkt_first = cycle;
+          check(!aborting && !cc_en_cleared, $sformatf("fault packet on tag %0d taken around a controller reset, which logs no event", m2h_tag));
+          exp_proto_q.push_back(m2h_tag);
+
+          // a done of the tag taken in this cycle puts the tag away from the FTL first
+          fault_pkt_at_ftl = live[m2h_tag] && !(done_valid && done_ready && !cur_done.fault && cur_done.tag == m2h_tag);
+          if (fault_pkt_at_ftl) begin
+            tb_cmd c;
+            c = tag_cmd[m2h_tag];
+            if (c != null && (c.opcode != 2 || m2h_chunk >= nchunks(c))) c.data_err = 1;
+            else fail($sformatf("FTL model: fault packet on tag %0d chunk %0d names a valid Read chunk", m2h_tag, m2h_chunk));
+          end
+        end
         if (m2h_tlast) begin
           tb_cmd c;
           m2h_active = 0;
@@ -314,8 +368,8 @@ module tb_ftl (
         end
       end
       if (!m2h_tvalid || m2h_tready) begin
-        if (!m2h_active && !aborting && fault_pkt_req && fault_pkt_ready()) begin
-          // start an injected packet and predict its FTL_PROTOCOL event
+        if (!m2h_active && !aborting && !cc_en_cleared && fault_pkt_req && fault_pkt_ready()) begin
+          // start an injected packet
           m2h_tag = fault_pkt_tag;
           m2h_chunk = fault_pkt_chunk;
           m2h_beats = fault_pkt_beats;
@@ -326,7 +380,6 @@ module tb_ftl (
           fault_pkt_req = 0;
           fault_pkt_active = 1;
           fence_q[fault_pkt_tag] <= 1'b1;
-          exp_proto_q.push_back(fault_pkt_tag);
           stat_fault_pkts++;
         end else if (!m2h_active && !aborting && !ftl_freeze && rd_tags.size() > 0 && $urandom_range(99) < bp_m2h) begin
           int i;
@@ -348,7 +401,17 @@ module tb_ftl (
           m2h_beat = 0;
           m2h_active = 1;
         end
-        if (m2h_active && $urandom_range(99) < bp_m2h) begin
+        // after the first beat is taken, tvalid stays low for at most 16 cycles at a time
+        m2h_send = $urandom_range(99) < bp_m2h;
+        if (m2h_active && !m2h_send && m2h_beat > 0 && m2h_low_run >= STREAM_GAP_MAX) begin
+          m2h_send = 1;
+          cover_hit("m2h_gap_capped");
+        end
+        if (m2h_active && m2h_send) begin
+          if (m2h_fault && m2h_beat == 0) begin
+            m2h_first_now = 1;
+            fault_first_offered = cycle;
+          end
           m2h_tvalid <= 1'b1;
           m2h_tid <= m2h_tag[6:0];
           m2h_tuser <= m2h_chunk[4:0];
@@ -358,6 +421,19 @@ module tb_ftl (
         end else begin
           m2h_tvalid <= 1'b0;
         end
+      end
+
+      // watch a Write whose done is held. A show of tready up to this cycle may already have started another chunk.
+      if (!aborting && write_done_offered() && !done_ready) begin
+        if (held_tag != cur_done.tag) begin
+          held_tag = cur_done.tag;
+          // H2M may already have chosen three more Writes when the done was held: one
+          // started, one planned and one being walked
+          held_spare = 3;
+          stat_held_dones++;
+        end
+      end else begin
+        held_tag = -1;
       end
 
       // receive write chunks
@@ -370,6 +446,17 @@ module tb_ftl (
           h2m_beat = 0;
           h2m_mismatch = 0;
           h2m_start = cycle;
+          // the Write in progress is finished first, then the held Write is the next one started
+          if (held_tag >= 0) begin
+            if (h2m_tid == held_tag) cover_hit("h2m_held_write_next");
+            else if (tag_cmd[h2m_tid] != null && tag_cmd[h2m_tid].opcode == 1 && tag_cmd[h2m_tid].next_chunk != 0)
+              cover_hit("h2m_write_in_progress_before_held_write");
+            else if (held_spare > 0) begin
+              cover_hit("h2m_owed_packet_before_held_write");
+              held_spare--;
+            end else fail($sformatf("Write tag %0d started while the done of Write tag %0d was held, that Write must be started next",
+                                    h2m_tid, held_tag));
+          end
           if (aborting) check(cycle <= abort_seen + 2, "H2M packet started after the abort request");
           c = tag_cmd[h2m_tag];
           if (c == null || c.opcode != 1) begin
@@ -397,6 +484,7 @@ module tb_ftl (
         h2m_beat++;
         if (h2m_tlast) begin
           h2m_active = 0;
+          h2m_promised = 0;
           stat_h2m_pkts++;
           if (h2m_tuser[5]) begin
             stat_flagged++;
@@ -423,8 +511,27 @@ module tb_ftl (
           end
         end
       end
-      h2m_tready <= ($urandom_range(99) < bp_h2m) &&
-                    (aborting || write_done_offered() || !(ftl_h2m_hold || hold_left[1] > 0 || (ftl_freeze && !h2m_active)));
+      // hold H2M only between packets, and keep tready low for at most 16 cycles at a time while a packet is owed
+      if (h2m_promised || h2m_active) begin
+        hold_left[1] = 0;
+        h2m_held = 0;
+        if ($urandom_range(99) < bp_h2m) begin
+          h2m_tready <= 1'b1;
+        end else if (h2m_low_run >= STREAM_GAP_MAX) begin
+          h2m_tready <= 1'b1;
+          cover_hit("h2m_gap_capped");
+        end else begin
+          h2m_tready <= 1'b0;
+        end
+      end else begin
+        if (h2m_hold_due > 0) begin
+          hold_left[1] = h2m_hold_due;
+          h2m_hold_due = 0;
+          stat_holds[1]++;
+        end
+        h2m_held = !aborting && !write_done_offered() && (ftl_h2m_hold || hold_left[1] > 0 || ftl_freeze);
+        h2m_tready <= ($urandom_range(99) < bp_h2m) && !h2m_held;
+      end
 
       // give dones in random order
       begin
@@ -434,6 +541,9 @@ module tb_ftl (
           if (cur_done.fault) begin
             stat_fault_dones++;
             fault_done_taken = cycle;
+            check(!aborting && !cc_en_cleared, $sformatf("fault done on tag %0d taken around a controller reset, which logs no event",
+                                                         cur_done.tag));
+            exp_proto_q.push_back(cur_done.tag);
             if (!((fault_pkt_req || fault_pkt_active) && fault_pkt_tag == cur_done.tag)) fence_q[cur_done.tag] <= 1'b0;
           end else begin
             stat_dones++;
@@ -469,24 +579,25 @@ module tb_ftl (
           done_free = ftl_done_burst;
         end
         if (done_free && !aborting) begin
-          if (fault_done_req && !live[fault_done_tag]) begin
-            // offer an injected done and predict its FTL_PROTOCOL event
+          if (fault_done_req && !live[fault_done_tag] && !cc_en_cleared) begin
+            // offer an injected done
             cur_done.tag = fault_done_tag;
             cur_done.status = fault_done_status;
             cur_done.fault = 1;
             fault_done_req = 0;
             fence_q[fault_done_tag] <= 1'b1;
-            exp_proto_q.push_back(fault_done_tag);
             done_valid <= 1'b1;
             done_tag <= fault_done_tag[6:0];
             done_status <= fault_done_status;
-          end else if (fault_pkt_with_done && m2h_fault && m2h_beat > 0 && own_done_index() >= 0) begin
-            // the block must hold this done until the packet's last beat
+          end else if (((fault_pkt_with_done && m2h_beat > 0) || (fault_pkt_done_first && m2h_first_now)) && m2h_fault &&
+                       own_done_index() >= 0) begin
+            // the block must hold this done until the packet's last beat, unless it takes it before the first beat
             int i;
             i = own_done_index();
             cur_done = done_q[i];
             done_q.delete(i);
             fault_pkt_with_done = 0;
+            fault_pkt_done_first = 0;
             fault_with_done_offered = cycle;
             done_valid <= 1'b1;
             done_tag <= cur_done.tag[6:0];

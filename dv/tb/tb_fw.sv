@@ -142,6 +142,9 @@ module tb_fw (
     reg_write(FW_IRQ_ENABLE, 32'h3);
     // read back for the interrupt monitor
     reg_read(FW_IRQ_ENABLE, r);
+    // Write LBADS only with no Read or Write outstanding, because the block may fail those with Invalid Field
+    check(lbads_change_ok || io_rw_outstanding() == 0,
+          $sformatf("NS_CFG.LBADS written with %0d Reads or Writes outstanding", io_rw_outstanding()));
     reg_write(FW_NS_CFG, cfg_lbads);
     reg_write(FW_NN, cfg_nn);
     reg_write(FW_ARB_CFG, cfg_ab);

@@ -50,6 +50,15 @@ module tb_h2m_mon (
 
   int tag_serial[128];
 
+  // Chunk starts on ID 2: the highest chunk started per Write, the chunk started and not yet sent, and
+  // whether the FTL has shown tready high with tvalid low since the last packet ended
+  int started_chunk[int];
+  bit open_valid;
+  int open_serial;
+  int open_chunk;
+  bit shown;
+  int n_chunk_starts;
+
   // Packet in progress
   bit active;
   int pkt_tag;
@@ -85,11 +94,53 @@ module tb_h2m_mon (
     read_error.delete();
     read_q.delete();
     for (int t = 0; t < 128; t++) tag_serial[t] = -1;
+    started_chunk.delete();
+    open_valid = 0;
+    shown = 0;
     active = 0;
     bar0_aw_seen = 0;
     bar0_w_seen = 0;
     cc_en = 0;
     in_reset = 0;
+    cc_en_cleared = 0;
+  endfunction
+
+  // Check a chunk start against the FTL's tready and the chunk still open
+  function automatic void chunk_start(int serial, int chunk);
+    tb_cmd c;
+    string name;
+    c = cmds[serial];
+    name = $sformatf("H2M host reads of SQ%0d CID %0d chunk %0d", c.sqid, c.cid, chunk);
+    n_chunk_starts++;
+    check(shown, $sformatf("%s started with no tready high while tvalid low since the last packet ended", name));
+    if (open_valid && cmds.exists(open_serial))
+      fail($sformatf("%s started while chunk %0d of SQ%0d CID %0d is started and not sent", name, open_chunk,
+                     cmds[open_serial].sqid, cmds[open_serial].cid));
+    started_chunk[serial] = chunk;
+    open_valid = 1;
+    open_serial = serial;
+    open_chunk = chunk;
+  endfunction
+
+  // Find chunk starts. A beat holding bytes of two chunks names neither, so a chunk starts at its first beat of its own.
+  function automatic void find_chunk_starts(int serial, longint unsigned addr, int len);
+    tb_cmd c;
+    int page;
+    if (serial < 0 || !cmds.exists(serial)) return;
+    c = cmds[serial];
+    page = -1;
+    for (int i = 0; i < c.pages.size(); i++) if ((c.pages[i] >> 12) == (addr >> 12)) page = i;
+    if (page < 0) return;
+    for (int b = 0; b <= len; b++) begin
+      int lo;
+      int hi;
+      lo = page * 4096 + int'((addr + 32 * b) & 4095) - c.off;
+      hi = lo + 31;
+      if (lo < 0) lo = 0;
+      if (hi > c.len - 1) hi = c.len - 1;
+      if (lo <= hi && lo / 4096 == hi / 4096 && (!started_chunk.exists(serial) || lo / 4096 > started_chunk[serial]))
+        chunk_start(serial, lo / 4096);
+    end
   endfunction
 
   // Mark every host beat of a data read against the Write that owns its page
@@ -103,6 +154,7 @@ module tb_h2m_mon (
     r.beat = 0;
     read_q.push_back(r);
     if (r.serial >= 0) for (int b = 0; b <= len; b++) issued[r.serial][r.addr + 32 * b] = 1;
+    find_chunk_starts(r.serial, r.addr, len);
   endfunction
 
   function automatic void read_beat(bit [1:0] resp, bit last);
@@ -175,6 +227,9 @@ module tb_h2m_mon (
       // media commands name the command behind each tag
       if (cmd_valid && cmd_ready) tag_serial[cmd_tag] = (cmd_opcode == 8'h01) ? int'(cmd_cdw14) : -1;
 
+      // a read may start in the same cycle as the show of tready
+      if (h2m_tready && !h2m_tvalid && !active) shown = 1;
+
       // data reads and their responses
       if (axi_arvalid && axi_arready && axi_arid == 2'd2) read_issued(axi_araddr, axi_arlen);
       if (axi_rvalid && axi_rready && axi_rid == 2'd2) read_beat(axi_rresp, axi_rlast);
@@ -194,8 +249,13 @@ module tb_h2m_mon (
         bar0_w_seen = 0;
         if (bar0_addr == REG_CC[13:0] && bar0_strb == 4'hF) begin
           if (cc_en && !bar0_data[0]) in_reset = 1;
-          if (!cc_en && bar0_data[0]) in_reset = 0;
+          // a chunk left open by the controller reset is gone
+          if (!cc_en && bar0_data[0]) begin
+            in_reset = 0;
+            open_valid = 0;
+          end
           cc_en = bar0_data[0];
+          cc_en_cleared = in_reset;
         end
       end
 
@@ -220,14 +280,16 @@ module tb_h2m_mon (
         if (h2m_tlast) begin
           packet_end(h2m_tuser[5]);
           active = 0;
+          shown = 0;
+          if (open_valid && open_serial == pkt_serial && open_chunk <= pkt_chunk) open_valid = 0;
         end
       end
     end
   end
 
   function automatic void final_report();
-    $display("H2M monitor: %0d packets, %0d flagged, %0d with filler; %0d host bytes, %0d filler bytes, %0d bytes of failed reads",
-             n_packets, n_flagged, n_filler_packets, n_host_bytes, n_filler_bytes, n_error_bytes);
+    $display("H2M monitor: %0d packets, %0d flagged, %0d with filler; %0d host bytes, %0d filler bytes, %0d bytes of failed reads; %0d chunk starts",
+             n_packets, n_flagged, n_filler_packets, n_host_bytes, n_filler_bytes, n_error_bytes, n_chunk_starts);
     if (require_filler) check(n_filler_bytes > 0, "no H2M chunk was finished with filler in this test");
   endfunction
 

@@ -244,6 +244,12 @@ package tb_pkg;
   // random holds per 1,000 cycles and their longest length: command, H2M, done
   int ftl_hold_rate[3] = '{0, 0, 0};
   int ftl_hold_len[3] = '{0, 0, 0};
+  // Longest run of low cycles inside a stream packet: tready on H2M once owed, tvalid on M2H
+  localparam int STREAM_GAP_MAX = 16;
+  // CC.EN cleared by the host and not yet set again
+  bit cc_en_cleared = 0;
+  // a test that writes NS_CFG.LBADS with Reads or Writes outstanding sets this
+  bit lbads_change_ok = 0;
   // compare every Read data byte written to the host with the media
   bit mon_read_content = 0;
   // firmware answers CTRL_RESET this many cycles late, probing its registers meanwhile
@@ -378,6 +384,18 @@ package tb_pkg;
 
   function automatic int key_of(int sqid, int cid);
     return (sqid << 16) | (cid & 'hFFFF);
+  endfunction
+
+  // Count the I/O Reads and Writes submitted and not yet consumed
+  function automatic int io_rw_outstanding();
+    int n;
+    n = 0;
+    foreach (key_out[k]) begin
+      tb_cmd c;
+      c = cmds[key_out[k]];
+      if (c.io && (c.opcode == 1 || c.opcode == 2)) n++;
+    end
+    return n;
   endfunction
 
   function automatic void init_pools();

@@ -358,6 +358,102 @@
   endtask
 
   // ---------------------------------------------------------------
+  // dispatch_admin_reserve: admin commands find a tag with every I/O SQ full behind a held media channel
+  // ---------------------------------------------------------------
+  task automatic test_dispatch_admin_reserve();
+    /*verilator no_inline_task*/
+    bit ok;
+    int waiting;
+    int prev;
+    int busy;
+    int taken;
+    int done;
+    longint unsigned t0;
+    longint unsigned t_change;
+    tb_cmd media[$];
+    tb_cmd adm[$];
+    start_models(32, 32, ok);
+    if (!ok) return;
+    for (int q = 1; q <= 4; q++) begin
+      bit [14:0] st;
+      host_create_cq(q, 512, q, 1, st);
+      check(st == ST_OK, $sformatf("create CQ%0d status 0x%0h", q, st));
+    end
+    for (int q = 1; q <= 8; q++) begin
+      bit [14:0] st;
+      host_create_sq(q, 128, ((q - 1) % 4) + 1, st);
+      check(st == ST_OK, $sformatf("create SQ%0d status 0x%0h", q, st));
+    end
+    mon_read_content = 1;
+    stall_limit = 400000;
+    dispatch_clear_fetched();
+    ftl_cmd_hold = 1;
+    wait_cycles(4);
+    taken = u_ftl.stat_cmds;
+
+    // fill every I/O SQ with Flushes, a 4 KiB Read in every eight and a 4 KiB Write in every sixteen
+    for (int q = 1; q <= 8; q++) begin
+      int n;
+      n = 0;
+      while (sq_has_room(q)) begin
+        tb_cmd c;
+        if (n % 8 == 1) c = dispatch_io(q, 2, 4096, ($urandom_range(1)) ? 4 * $urandom_range(1023) : 0);
+        else if (n % 16 == 5) c = dispatch_io(q, 1, 4096, ($urandom_range(1)) ? 4 * $urandom_range(1023) : 0);
+        else c = dispatch_io(q, 0, 0, 0);
+        host_submit(c);
+        media.push_back(c);
+        n++;
+      end
+    end
+    ring_all_sq();
+    $display("[%0d] dispatch_admin_reserve: %0d media commands on 8 full I/O SQs, m_media_cmd_ready held low", cycle, media.size());
+
+    // wait until fetching stops
+    t0 = cycle;
+    t_change = cycle;
+    prev = -1;
+    while (cycle < t_change + 3000 && cycle < t0 + 5 * DISPATCH_REACH_LIMIT) begin
+      host_service();
+      wait_cycles(16);
+      waiting = dispatch_fetched_waiting(media);
+      if (waiting != prev) begin
+        prev = waiting;
+        t_change = cycle;
+      end
+    end
+    u_fw.busy_query = 1;
+    while (u_fw.busy_query && !rst) @(posedge clk);
+    busy = u_fw.busy_value;
+    $display("[%0d] dispatch_admin_reserve: I/O fetch stopped, %0d media commands fetched and waiting, BUSY_TAGS %0d", cycle,
+             waiting, busy);
+    // fetch goes on while more than four tags are free, and the admin SQ needs at least one
+    check(busy >= 124 && busy <= 127,
+          $sformatf("BUSY_TAGS %0d with %0d I/O commands waiting behind a held media channel, 124 to 127 expected", busy,
+                    media.size() - dispatch_count_seen(media)));
+
+    // admin commands must find a tag and complete while media stays blocked
+    for (int i = 0; i < 16; i++) begin
+      tb_cmd a;
+      dispatch_admin(i % 3, (i % 8) + 1, a);
+      adm.push_back(a);
+    end
+    dispatch_wait_done(adm, DISPATCH_REACH_LIMIT, done);
+    check(done == adm.size(), $sformatf("%0d of %0d admin commands completed with every I/O SQ full and media held", done,
+                                        adm.size()));
+    check(u_ftl.stat_cmds == taken, "a media command was taken while the FTL held m_media_cmd_ready low");
+    check(dispatch_count_done(media) == 0, "a media command completed while the FTL held m_media_cmd_ready low");
+    $display("[%0d] dispatch_admin_reserve: %0d of %0d admin commands completed, %0d mailbox commands taken by firmware", cycle,
+             done, adm.size(), u_fw.stat_mbx);
+
+    // release the FTL and drain every SQ
+    ftl_cmd_hold = 0;
+    host_wait_idle(1500000);
+    done = dispatch_count_done(media);
+    check(done == media.size(), $sformatf("%0d of %0d media commands completed after the FTL released them", done, media.size()));
+    $display("[%0d] dispatch_admin_reserve: %0d of %0d media commands completed after the release", cycle, done, media.size());
+  endtask
+
+  // ---------------------------------------------------------------
   // dispatch_list_slots: short lists and no lists pass a command waiting for a list slot
   // ---------------------------------------------------------------
   task automatic test_dispatch_list_slots();
@@ -424,9 +520,16 @@
       $display("[%0d] dispatch_list_slots: round %0d, %0d of %0d short Reads at the FTL, the 32 KiB Read %s", cycle, round, seen,
                short_reads.size(), mid.ftl_seen ? "also reached it" : "still waits");
 
+      // the FTL serves its held Reads in random order, so wait for all 25
       ftl_freeze = 0;
-      dispatch_wait_done(short_reads, 200000, done);
-      check(done == short_reads.size() && mid.state >= 3 && dispatch_count_done(big) == 8,
+      begin
+        tb_cmd all_reads[$];
+        all_reads = short_reads;
+        all_reads.push_back(mid);
+        foreach (big[i]) all_reads.push_back(big[i]);
+        dispatch_wait_done(all_reads, 200000, done);
+      end
+      check(done == short_reads.size() + 9 && mid.state >= 3 && dispatch_count_done(big) == 8,
             $sformatf("round %0d: not every Read completed after the FTL released them", round));
       host_wait_idle();
     end
@@ -440,6 +543,7 @@
     bit ok;
     int done;
     int pkts;
+    longint unsigned t0;
     start_models(16, 16, ok);
     if (!ok) return;
     create_pair(1, 64, 64, 1);
@@ -448,10 +552,9 @@
     stall_limit = 300000;
     for (int round = 0; round < 2; round++) begin
       tb_cmd writes[$];
+      tb_cmd unsent[$];
       tb_cmd reads[$];
       ftl_h2m_hold = 1;
-      wait_cycles(4);
-      pkts = u_ftl.stat_h2m_pkts;
 
       // Writes that cannot send their data
       for (int i = 0; i < 10; i++) begin
@@ -461,6 +564,18 @@
         writes.push_back(c);
       end
       ring_all_sq();
+
+      // the FTL still owes the packet it promised before the hold, so the hold starts at that packet's end
+      t0 = cycle;
+      while (!u_ftl.h2m_held && cycle < t0 + DISPATCH_REACH_LIMIT) begin
+        host_service();
+        wait_cycles(4);
+      end
+      check(u_ftl.h2m_held, $sformatf("round %0d: the FTL could not hold H2M within %0d cycles", round, DISPATCH_REACH_LIMIT));
+      pkts = u_ftl.stat_h2m_pkts;
+      foreach (writes[i]) if (writes[i].next_chunk * 4096 < writes[i].len) unsent.push_back(writes[i]);
+      $display("[%0d] dispatch_h2m_blocked: round %0d, H2M held after %0d cycles, %0d of %0d Writes with data left", cycle, round,
+               cycle - t0, unsent.size(), writes.size());
       modes_settle(3000);
       $display("[%0d] dispatch_h2m_blocked: round %0d, %0d of %0d Writes at the FTL with H2M held", cycle, round,
                dispatch_count_seen(writes), writes.size());
@@ -479,7 +594,8 @@
         if (reads[i].state < 3)
           $display("  not completed: Read SQ%0d CID %0d of %0d bytes, at the FTL %0d", reads[i].sqid, reads[i].cid, reads[i].len,
                    reads[i].ftl_seen);
-      check(u_ftl.stat_h2m_pkts == pkts && dispatch_count_done(writes) == 0, "a Write moved data while the FTL held H2M");
+      check(u_ftl.h2m_held && u_ftl.stat_h2m_pkts == pkts && dispatch_count_done(unsent) == 0,
+            "a Write moved data while the FTL held H2M");
       $display("[%0d] dispatch_h2m_blocked: round %0d, %0d of %0d Reads completed with H2M held", cycle, round, done, reads.size());
 
       ftl_h2m_hold = 0;
@@ -553,10 +669,11 @@
     tb_cmd aer;
     tb_cmd batch[$];
     tb_cmd wr;
+    tb_cmd wr2;
     tb_cmd rd;
     int mask;
-    // one bit per fault, in the order below, so that a failing fault can be run alone
-    if (!$value$plusargs("FAULT_MASK=%h", mask)) mask = 'hFFF;
+    // one bit per fault, so that a failing fault can be run alone
+    if (!$value$plusargs("FAULT_MASK=%h", mask)) mask = 'h1FFF;
     start_models(16, 16, ok);
     if (!ok) return;
     create_pair(1, 64, 64, 1);
@@ -607,27 +724,28 @@
     dispatch_snapshot(batch);
     ring_all_sq();
     wr = null;
+    wr2 = null;
     rd = null;
     t0 = cycle;
-    while ((wr == null || rd == null) && cycle < t0 + DISPATCH_REACH_LIMIT) begin
+    while ((wr == null || wr2 == null || rd == null) && cycle < t0 + DISPATCH_REACH_LIMIT) begin
       host_service();
       wait_cycles(8);
       foreach (batch[i]) begin
-        if (wr == null && batch[i].opcode == 1 && batch[i].ftl_seen && u_ftl.live[batch[i].tag] &&
-            batch[i].next_chunk * 4096 >= batch[i].len)
-          wr = batch[i];
+        if (batch[i].opcode == 1 && batch[i].ftl_seen && u_ftl.live[batch[i].tag] && batch[i].next_chunk * 4096 >= batch[i].len) begin
+          if (wr == null) wr = batch[i];
+          else if (wr2 == null && batch[i] != wr) wr2 = batch[i];
+        end
         if (rd == null && batch[i].opcode == 2 && batch[i].len == 4096 && batch[i].ftl_seen && u_ftl.live[batch[i].tag]) rd = batch[i];
       end
     end
-    check(wr != null && rd != null, "no Write and no 4 KiB Read held at the FTL for the live-tag faults");
+    check(wr != null && wr2 != null && rd != null, "no two Writes and no 4 KiB Read held at the FTL for the live-tag faults");
     if (wr != null && mask[5]) begin
       // the Write's own done is offered inside the packet and must wait for its last beat
-      wr.alt_ok = 1;
-      wr.alt_status = ST_XFER_ERR;
       u_ftl.fault_with_done_offered = 0;
       u_ftl.fault_pkt_with_done = 1;
       dispatch_inject_packet(wr.tag, 0, ((wr.len > 4096) ? 4096 : wr.len) / 32, 1, "packet on a live Write's tag");
       u_ftl.fault_pkt_with_done = 0;
+      check(u_ftl.fault_pkt_at_ftl && wr.data_err, "the packet on the live Write's tag was not taken while the Write was at the FTL");
       check(u_ftl.fault_with_done_offered != 0 && u_ftl.fault_with_done_offered < u_ftl.fault_pkt_end,
             "the Write's done was not offered inside the packet on its tag");
       check(!wr.ftl_done || wr.done_cycle >= u_ftl.fault_pkt_end,
@@ -637,9 +755,24 @@
                u_ftl.fault_with_done_offered, wr.ftl_done ? wr.done_cycle : 0, u_ftl.fault_pkt_end);
     end
     if (rd != null && mask[6]) begin
-      rd.alt_ok = 1;
-      rd.alt_status = ST_XFER_ERR;
       dispatch_inject_packet(rd.tag, 5, 8, 1, "chunk 5 of a live 4 KiB Read");
+      check(u_ftl.fault_pkt_at_ftl && rd.data_err, "chunk 5 of the live Read was not taken while the Read was at the FTL");
+    end
+    if (wr2 != null && mask[12]) begin
+      // offer the Write's done with the packet's first beat. A done taken in the first beat's cycle or earlier leaves the
+      // Write's status alone, and one held until the last beat makes it Data Transfer Error.
+      u_ftl.fault_with_done_offered = 0;
+      u_ftl.fault_first_offered = 1;
+      u_ftl.fault_pkt_done_first = 1;
+      dispatch_inject_packet(wr2.tag, 0, ((wr2.len > 4096) ? 4096 : wr2.len) / 32, 1, "packet on a live Write's tag with its done");
+      u_ftl.fault_pkt_done_first = 0;
+      check(u_ftl.fault_with_done_offered == u_ftl.fault_first_offered,
+            $sformatf("the Write's done was offered at cycle %0d, the packet's first beat at cycle %0d", u_ftl.fault_with_done_offered,
+                      u_ftl.fault_first_offered));
+      check(wr2.data_err == u_ftl.fault_pkt_at_ftl, "the Write's transfer error differs from the tag state at the first beat");
+      $display("[%0d] dispatch_ftl_faults: done and first beat offered at cycle %0d, first beat taken at %0d, done taken at %0d, %s",
+               cycle, u_ftl.fault_first_offered, u_ftl.fault_pkt_first, wr2.ftl_done ? wr2.done_cycle : 0,
+               u_ftl.fault_pkt_at_ftl ? "the packet named a tag at the FTL" : "the done came first");
     end
 
     // dones released in bursts: a done and then a packet on a tag right after its done
@@ -656,6 +789,8 @@
                              wr.seen_dw3[31:17]);
     if (rd != null) $display("[%0d] dispatch_ftl_faults: the Read with a chunk outside it completed with status 0x%0h", cycle,
                              rd.seen_dw3[31:17]);
+    if (wr2 != null) $display("[%0d] dispatch_ftl_faults: the Write with its done offered at the first beat completed with status 0x%0h",
+                              cycle, wr2.seen_dw3[31:17]);
 
     // a tag done long ago, and the firmware's tag again
     dispatch_snapshot(batch);
@@ -755,6 +890,7 @@
     found = 1'b1;
     case (name)
       "dispatch_admin_blocked": test_dispatch_admin_blocked();
+      "dispatch_admin_reserve": test_dispatch_admin_reserve();
       "dispatch_list_slots":    test_dispatch_list_slots();
       "dispatch_h2m_blocked":   test_dispatch_h2m_blocked();
       "dispatch_tags":          test_dispatch_tags();

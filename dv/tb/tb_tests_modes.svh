@@ -927,31 +927,19 @@
              u_ftl.inject_m2h ? "not taken" : $sformatf("taken at %0d", u_ftl.inject_m2h_taken),
              u_ftl.inject_done ? "not taken" : $sformatf("taken at %0d", u_ftl.inject_done_taken));
 
-    // both name a tag not at the FTL, so each logs FTL_PROTOCOL unless the log counts it as lost
+    // the controller is not ready after reset, so both are discarded without FTL_PROTOCOL
     begin
-      bit seen5;
-      bit seen9;
-      bit lost;
       int n;
-      seen5 = 0;
-      seen9 = 0;
-      lost = 0;
       n = 0;
       wait_cycles(50);
       modes_fw_read(FW_EVT_HEAD, r);
       while (r[31] && n < 8) begin
         $display("[%0d] rst_mid_traffic: event 0x%0h logged after reset", cycle, r);
-        check(r[27:24] == 7 && (r[15:0] == 5 || r[15:0] == 9), $sformatf("event 0x%0h after reset, only FTL_PROTOCOL of tag 5 or 9 may be logged", r));
-        if (r[27:24] == 7 && r[15:0] == 5) seen5 = 1;
-        if (r[27:24] == 7 && r[15:0] == 9) seen9 = 1;
-        if (r[30]) lost = 1;
+        check(r[27:24] != 7, $sformatf("event 0x%0h after reset, no FTL_PROTOCOL while the controller is not ready", r));
         u_fw.reg_write(FW_EVT_POP, 32'h1);
         modes_fw_read(FW_EVT_HEAD, r);
         n++;
       end
-      check((seen5 || lost) && (seen9 || lost) && (seen5 || seen9),
-            $sformatf("FTL_PROTOCOL after reset: tag 5 %0d, tag 9 %0d, overflow %0d; each must be logged or counted as lost",
-                      seen5, seen9, lost));
     end
 
     $display("[%0d] rst_mid_traffic: register values after reset", cycle);
