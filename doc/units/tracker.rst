@@ -304,8 +304,8 @@ other control and capture            about 140  capture, holding and response re
 Verification
 ------------
 
-The unit testbench (``dv/unit/tracker``) plays fetch, the PRP walker (a plain path
-and a list path that share its ports), the write unit with its counts, M2H,
+The unit testbench (``dv/unit/tracker``) plays fetch, the PRP walker (a plain path,
+a list path and the table rereads of chunk resolution, which share its ports), the write unit with its counts, M2H,
 firmware and the completion engine. It predicts every completion payload, the
 class of every dispatched command, the store contents after lane writes, the
 mailbox contents, the admin tag reserve and the busy count from its own model.
@@ -331,6 +331,11 @@ random traffic              6,000 entries, drops, rejections, data errors, rando
                             extra lanes, firmware rereads beside them
 backpressure                1,500 entries with a slow completion engine, reaching all 128
                             tags busy and a full fence FIFO
+table rereads               1,500 entries that stay long at the media while the walker
+                            rereads their table entries in bursts of 2 to 6, each read
+                            presented in the cycle after the one before is taken, so that
+                            reads of another tag wait while completion and mailbox reads
+                            hold the port. Every answer must carry the fields of its own tag.
 mailbox past media          the walker holds ``disp_ready`` low while I/O SQs fill 124 tags
                             with media commands, then 60 admin commands pass the mailbox
 list credit                 a listed command held in the walker, plain commands pass, no

@@ -25,6 +25,10 @@ class tracker_entry;
     longint      fence_edge;
     longint      release_edge;
     int          waited;
+    bit [17:0]   tt_len;
+    bit [2:0]    tt_slot;
+    bit          tt_slot_valid;
+    bit          tt_write;
 endclass
 
 // One dispatch seen on the port, waiting for the walker model
@@ -306,6 +310,8 @@ module tb_tracker;
     int     long_taken;
     int     disp_budget;
     int     disp_log [$];
+    int     reread_total;
+    int     reread_waits;
 
     // Process activity, for quiescing
     bit reserve_busy;
@@ -316,6 +322,7 @@ module tb_tracker;
     bit post_busy;
     bit toggle_run;
     bit toggle_busy;
+    bit reread_busy;
 
     // Port owners among the model processes
     bit store_lock;
@@ -343,6 +350,8 @@ module tb_tracker;
     int lane_extra_pct;
     bit admin_fill;
     bit plain_sizes;
+    int reread_pct;
+    int media_pick_pct;
 
     // Count one check
     task automatic check(input bit ok, input string what);
@@ -805,6 +814,10 @@ module tb_tracker;
         check(ttr_rsp_len == len && ttr_rsp_slot == slot && ttr_rsp_slot_valid == slot_valid,
               "table read returns the PRP fields");
         check(ttr_rsp_write == write_flag, "table read returns the Write flag");
+        en.tt_len        = len;
+        en.tt_slot       = slot;
+        en.tt_slot_valid = slot_valid;
+        en.tt_write      = write_flag;
         table_lock = 1'b0;
         if (chance(reject_pct)) begin
             if (chance(error_pct)) begin
@@ -907,6 +920,101 @@ module tb_tracker;
         end
     endtask
 
+    // Name one command at the media whose done has not been presented
+    function automatic tracker_entry at_media(input int index);
+        return (index < media_work.size()) ? media_work[index] : done_wait[index - media_work.size()];
+    endfunction
+
+    // Pick a command at the media, another than the last one where there is a choice
+    function automatic tracker_entry pick_at_media(input tracker_entry last);
+        int total;
+        int start;
+        total = media_work.size() + done_wait.size();
+        if (total == 0) begin
+            return null;
+        end
+        start = $urandom_range(0, total - 1);
+        for (int k = 0; k < total; k++) begin
+            if (at_media((start + k) % total) != last) begin
+                return at_media((start + k) % total);
+            end
+        end
+        return at_media(start);
+    endfunction
+
+    // Walker: reread the table of commands at the media, as chunk resolution does. Each
+    // read is presented in the cycle after the previous one is taken, so it waits at
+    // the port while the completion path and the mailbox share the read port.
+    task automatic reread_loop();
+        tracker_entry sent [$];
+        tracker_entry asked;
+        tracker_entry answered;
+        tracker_entry last;
+        bit sending;
+        int count;
+        int tag;
+        longint last_taken;
+        forever begin
+            @(posedge clk);
+            if (prp_run && reread_pct != 0 && !table_lock && media_work.size() + done_wait.size() != 0
+                && chance(reread_pct)) begin
+                reread_busy = 1'b1;
+                take_table();
+                count      = $urandom_range(2, 6);
+                sending    = 1'b1;
+                last_taken = -1;
+                last       = null;
+                sent.delete();
+                fork
+                    begin
+                        for (int i = 0; i < count; i++) begin
+                            asked = pick_at_media(last);
+                            if (asked == null) begin
+                                break;
+                            end
+                            tag = tag_of(asked);
+                            ttr_req_valid <= 1'b1;
+                            ttr_req_tag   <= 7'(tag);
+                            @(posedge clk);
+                            while (!ttr_req_ready) @(posedge clk);
+                            sent.push_back(asked);
+                            reread_total++;
+                            if (last_taken >= 0 && edge_count - last_taken > 2 && asked != last) begin
+                                reread_waits++;
+                            end
+                            last_taken = edge_count;
+                            last       = asked;
+                        end
+                        ttr_req_valid <= 1'b0;
+                        sending = 1'b0;
+                    end
+                    begin
+                        int guard;
+                        guard = 0;
+                        while ((sending || sent.size() != 0) && guard < 200) begin
+                            @(posedge clk);
+                            guard++;
+                            if (ttr_rsp_valid) begin
+                                check(sent.size() != 0, "table reread answered once");
+                                if (sent.size() != 0) begin
+                                    answered = sent.pop_front();
+                                    check(ttr_rsp_len == answered.tt_len
+                                          && ttr_rsp_slot == answered.tt_slot
+                                          && ttr_rsp_slot_valid == answered.tt_slot_valid
+                                          && ttr_rsp_write == answered.tt_write,
+                                          "back-to-back table reread returns the fields of its own tag");
+                                end
+                            end
+                        end
+                        check(sent.size() == 0, "every table reread answered");
+                    end
+                join
+                table_lock  = 1'b0;
+                reread_busy = 1'b0;
+            end
+        end
+    endtask
+
     // Walker: a pool slot comes and goes
     task automatic slot_loop();
         forever begin
@@ -957,7 +1065,7 @@ module tb_tracker;
         bit werr;
         forever begin
             @(posedge clk);
-            if (media_work.size() != 0 && chance(40)) begin
+            if (media_work.size() != 0 && chance(media_pick_pct)) begin
                 pick = $urandom_range(0, media_work.size() - 1);
                 en   = media_work[pick];
                 media_work.delete(pick);
@@ -1363,6 +1471,7 @@ module tb_tracker;
             hammer_loop();
             post_loop();
             free_loop();
+            reread_loop();
         join_none
     endtask
 
@@ -1413,6 +1522,8 @@ module tb_tracker;
         hammer_run      = 1'b1;
         admin_fill      = 1'b1;
         plain_sizes     = 1'b0;
+        reread_pct      = 10;
+        media_pick_pct  = 40;
     endtask
 
     task automatic reset_counts();
@@ -1517,7 +1628,7 @@ module tb_tracker;
         fw_run     = 1'b0;
         hammer_run = 1'b0;
         guard      = 0;
-        while ((!walker_idle() || done_busy || fw_busy || post_busy || media_work.size() != 0
+        while ((!walker_idle() || done_busy || fw_busy || post_busy || reread_busy || media_work.size() != 0
                 || done_wait.size() != 0 || write_tag_q.size() != 0
                 || ack_due_q.size() != 0 || free_due.size() != 0 || creq_valid
                 || fwpost_valid || rej_valid || ttw_valid || ttr_req_valid) && guard < 5000) begin
@@ -1611,6 +1722,9 @@ module tb_tracker;
         post_busy         = 1'b0;
         toggle_run        = 1'b0;
         toggle_busy       = 1'b0;
+        reread_busy       = 1'b0;
+        reread_total      = 0;
+        reread_waits      = 0;
         disp_ready_seen   = 1'b0;
         rst               = 1'b1;
         cfg_lbads         = 4'd9;
@@ -1637,6 +1751,7 @@ module tb_tracker;
         lane_extra_pct  = 0;
         hammer_run      = 1'b0;
         plain_sizes     = 1'b1;
+        reread_pct      = 0;
         prp_run         = 1'b1;
         fw_run          = 1'b1;
         entries_left    = 1;
@@ -1704,6 +1819,19 @@ module tb_tracker;
         entries_left    = 1500;
         $display("[%0d] backpressure, %0d commands", edge_count, entries_left);
         drain("backpressure");
+
+        // Commands stay long at the media while the walker rereads their table entries
+        random_knobs();
+        media_pick_pct = 3;
+        reread_pct     = 40;
+        entries_left   = 1500;
+        reread_total   = 0;
+        reread_waits   = 0;
+        $display("[%0d] table rereads beside completions, %0d commands", edge_count, entries_left);
+        drain("table rereads");
+        $display("[%0d] %0d table rereads, %0d of another tag waited while the read before them was held",
+                 edge_count, reread_total, reread_waits);
+        check(reread_waits != 0, "a table reread of another tag waits while a held read meets a busy port");
 
         // Mailbox commands leave while the walker takes nothing for a long time
         begin : mailbox_bypass
@@ -1954,6 +2082,7 @@ module tb_tracker;
         fw_busy      = 1'b0;
         post_busy    = 1'b0;
         toggle_busy  = 1'b0;
+        reread_busy  = 1'b0;
         repeat (4) @(posedge clk);
         clear_model();
         reset_counts();
