@@ -17,17 +17,19 @@ type
   write_count : 0..MAX_WRITES;
   burst_count : 0..2;
   source      : enum { SRC_M2H, SRC_CQ, SRC_MSG };
-  cmd_kind    : enum { K_NONE, K_READ, K_FW, K_REJ };
+  cmd_kind    : enum { K_NONE, K_READ, K_FW };
   -- one burst of two beats, or two bursts of one beat split at a host page
   geometry    : enum { G_LONG, G_SPLIT };
   life_state  : enum { L_FREE, L_EXEC, L_OFFER, L_REQ, L_CREQ, L_ENTRY, L_AW, L_WRITTEN };
-  m2h_state   : enum { M_IDLE, M_STREAM };
+  m2h_state   : enum { M_IDLE, M_STREAM, M_DROP };
   store_op    : enum { OP_NONE, OP_POST };
   irq_state   : enum { I_IDLE, I_READ, I_SEND };
 
   beat_record : record
-    tag  : tag_id;
-    last : boolean;
+    tag   : tag_id;
+    last  : boolean;
+    drop  : boolean;   -- first beat of a packet whose tag was not at the FTL
+    stray : boolean;   -- ghost: the FTL sent it for a tag it does not hold
   end;
 
   fence_record : record
@@ -65,10 +67,16 @@ var
   ftl_done_tag  : tag_id;
   fw_post_valid : boolean;
   fw_post_tag   : tag_id;
-  reject_valid  : boolean;
-  reject_tag    : tag_id;
 
-  -- M2H input skid, packet walk and done path
+  -- PRP walker: one list pool slot and its owner, and the slot flag of each tag
+  pool_busy     : boolean;
+  pool_tag      : tag_id;
+  in_pool       : array [tag_id] of boolean;
+
+  -- M2H tags at the FTL, port packet, input skid, packet walk and done path
+  at_ftl        : array [tag_id] of boolean;
+  port_open     : boolean;
+  port_tag      : tag_id;
   skid          : array [0..SKID_DEPTH-1] of beat_record;
   skid_count    : 0..SKID_DEPTH;
   m2h           : m2h_state;
@@ -107,8 +115,6 @@ var
   fence_count   : 0..FENCE_DEPTH;
   fw_hold_valid : boolean;
   fw_hold_tag   : tag_id;
-  rej_hold_valid: boolean;
-  rej_hold_tag  : tag_id;
   creq_pointer  : 0..2;
   win_valid     : boolean;
   win_data      : boolean;
@@ -198,6 +204,7 @@ begin
   ack_done_count[t] := 0;
   data_failed[t] := false;
   error_bit[t] := false;
+  in_pool[t] := false;
 end;
 
 
@@ -205,6 +212,7 @@ startstate
 begin
   for t : tag_id do
     clear_tag(t);
+    at_ftl[t] := false;
   endfor;
 
   ftl_beat_valid := false;
@@ -215,9 +223,11 @@ begin
   undefine ftl_done_tag;
   fw_post_valid := false;
   undefine fw_post_tag;
-  reject_valid := false;
-  undefine reject_tag;
 
+  pool_busy := false;
+  undefine pool_tag;
+  port_open := false;
+  undefine port_tag;
   undefine skid;
   skid_count := 0;
   m2h := M_IDLE;
@@ -253,8 +263,6 @@ begin
   fence_count := 0;
   fw_hold_valid := false;
   undefine fw_hold_tag;
-  rej_hold_valid := false;
-  undefine rej_hold_tag;
   creq_pointer := 0;
   win_valid := false;
   win_data := false;
@@ -328,6 +336,13 @@ procedure clock(aw_ready : boolean; w_ready : boolean; bresp : 0..2);
     emit         : boolean;
     was_finished : boolean;
     done_take    : boolean;
+    done_accept  : boolean;
+    new_drop     : boolean;
+    discard      : boolean;
+    discard_last : boolean;
+    leave        : boolean;
+    slot_free    : boolean;
+    slot_tag     : tag_id;
     fence_take   : boolean;
     out_free     : boolean;
     bypass_go    : boolean;
@@ -348,7 +363,6 @@ procedure clock(aw_ready : boolean; w_ready : boolean; bresp : 0..2);
     out_open     : boolean;
     table_read   : boolean;
     fw_accept    : boolean;
-    rej_accept   : boolean;
     post_valid   : boolean;
     post_start   : boolean;
     post_rsp     : boolean;
@@ -410,8 +424,16 @@ procedure clock(aw_ready : boolean; w_ready : boolean; bresp : 0..2);
       b_write := pending_queue[0];
     endif;
 
-    -- Walk the M2H packet
+    -- Drop a packet whose first beat names a tag not at the FTL. The check is made at
+    -- the port, so that a packet taken before its tag's media command transfer is
+    -- dropped even when the transfer comes while the packet waits in the skid buffer.
     port_take := ftl_beat_valid & skid_count < SKID_DEPTH;
+    new_drop := false;
+    if port_take & !port_open then
+      new_drop := !at_ftl[ftl_beat.tag];
+    endif;
+
+    -- Walk the M2H packet
     emit := false;
     burst_end := false;
     was_finished := m2h_finished;
@@ -423,16 +445,28 @@ procedure clock(aw_ready : boolean; w_ready : boolean; bresp : 0..2);
         burst_end := m2h_beat + 1 = burst_beats(m2h_tag, m2h_burst);
         assert skid[0].last = (burst_end & (m2h_burst = 1 | geo[m2h_tag] != G_SPLIT))
           "packet end differs from the resolved length";
+        assert !skid[0].stray "beat of a packet naming a tag not at the FTL written to the host";
       endif;
     endif;
 
+    -- Discard a dropped packet a beat a cycle
+    discard := m2h = M_DROP & skid_count > 0;
+    discard_last := false;
+    if discard then
+      assert skid[0].tag = m2h_tag "beat of another tag inside a dropped packet";
+      discard_last := skid[0].last;
+    endif;
+    leave := emit | discard;
+
     -- Forward a done once every beat taken before it is behind an issued AW
     done_take := ftl_done_valid & !held_valid & done_pass;
+    done_accept := false;
+    if done_take then done_accept := at_ftl[ftl_done_tag]; endif;
     fence_take := done_valid & fence_count < FENCE_DEPTH;
     if done_valid then done_old := done_out; endif;
     out_free := !done_valid | fence_take;
-    bypass_go := done_take & skid_count = 0 & !port_take & out_free;
-    hold_new := done_take & !bypass_go;
+    bypass_go := done_accept & skid_count = 0 & !port_take & out_free;
+    hold_new := done_accept & !bypass_go;
     held_go := held_valid & held_left = 0 & out_free;
     if bypass_go then go_tag := ftl_done_tag; endif;
     if held_go then go_tag := held_tag; endif;
@@ -442,7 +476,7 @@ procedure clock(aw_ready : boolean; w_ready : boolean; bresp : 0..2);
       go_before := count_diff(issue_count, ack_count);
     endif;
     go_fence := issue_count;
-    held_count := skid_count + (port_take ? 1 : 0) - (emit ? 1 : 0);
+    held_count := skid_count + (port_take ? 1 : 0) - (leave ? 1 : 0);
 
     -- Release the fence head and pick a request source round robin
     released := false;
@@ -451,15 +485,14 @@ procedure clock(aw_ready : boolean; w_ready : boolean; bresp : 0..2);
       assert released = (fence_queue[0].before = 0)
         "fence compare disagrees with the writes still outstanding (counter wrap)";
     endif;
-    creq_grant := rr_pick(released, fw_hold_valid, rej_hold_valid, creq_pointer);
+    -- PRP rejections are not generated, so their request is low
+    creq_grant := rr_pick(released, fw_hold_valid, false, creq_pointer);
     win_open := !win_valid | win_data;
     win_load := win_open & creq_grant != 3;
     if creq_grant = 0 then win_new_tag := fence_queue[0].tag;
     elsif creq_grant = 1 then win_new_tag := fw_hold_tag;
-    elsif creq_grant = 2 then win_new_tag := rej_hold_tag;
     endif;
     fw_accept := fw_post_valid & !fw_hold_valid;
-    rej_accept := reject_valid & !rej_hold_valid;
 
     -- Run the store port and the post handshake
     post_valid := creq_valid & !post_wait & entry_count < ENTRY_DEPTH;
@@ -494,6 +527,10 @@ procedure clock(aw_ready : boolean; w_ready : boolean; bresp : 0..2);
     free_in := tag_free_valid;
     if free_in then free_tag := tag_free_tag; endif;
 
+    -- Free the list slot with the tag release
+    slot_free := free_in;
+    if slot_free then slot_tag := free_tag; endif;
+
     ----------------------------------------------------------------------------
     -- Check the writes and releases of the cycle
 
@@ -510,6 +547,9 @@ procedure clock(aw_ready : boolean; w_ready : boolean; bresp : 0..2);
 
     if m2h_aw_take then
       assert aw_done_count[m2h_tag] < bursts_of(m2h_tag) "data AW beyond the resolved bursts";
+      if in_pool[m2h_tag] then
+        assert pool_busy & pool_tag = m2h_tag "burst address from a list slot its tag does not own";
+      endif;
     endif;
 
     if win_load & creq_grant = 0 then
@@ -628,12 +668,22 @@ procedure clock(aw_ready : boolean; w_ready : boolean; bresp : 0..2);
         m2h_beat := 0;
         m2h_finished := false;
       endif;
+    elsif m2h = M_DROP then
+      if discard_last then
+        m2h := M_IDLE;
+        undefine m2h_tag;
+      endif;
     elsif skid_count > 0 then
       t := skid[0].tag;
-      assert kind[t] = K_READ & (life[t] = L_EXEC | life[t] = L_OFFER | life[t] = L_REQ)
-        "stream beat for a tag that is not a Read in progress";
-      m2h := M_STREAM;
       m2h_tag := t;
+      if skid[0].drop then
+        m2h := M_DROP;
+      else
+        assert !skid[0].stray "packet naming a tag not at the FTL resolved for a host write";
+        assert kind[t] = K_READ & (life[t] = L_EXEC | life[t] = L_OFFER | life[t] = L_REQ)
+          "stream beat for a tag that is not a Read in progress";
+        m2h := M_STREAM;
+      endif;
     endif;
 
     -- Load the W register
@@ -646,7 +696,7 @@ procedure clock(aw_ready : boolean; w_ready : boolean; bresp : 0..2);
     endif;
 
     -- Move beats through the input skid
-    if emit then
+    if leave then
       for i : 0..SKID_DEPTH-1 do
         if i + 1 < skid_count then
           skid[i] := skid[i + 1];
@@ -658,7 +708,15 @@ procedure clock(aw_ready : boolean; w_ready : boolean; bresp : 0..2);
     endif;
     if port_take then
       skid[skid_count] := ftl_beat;
+      skid[skid_count].drop := new_drop;
       skid_count := skid_count + 1;
+      if ftl_beat.last then
+        port_open := false;
+        undefine port_tag;
+      elsif !port_open then
+        port_open := true;
+        port_tag := ftl_beat.tag;
+      endif;
       ftl_beat_valid := false;
       undefine ftl_beat;
     endif;
@@ -672,15 +730,27 @@ procedure clock(aw_ready : boolean; w_ready : boolean; bresp : 0..2);
       held_valid := false;
       undefine held_tag;
       held_left := 0;
-    elsif held_valid & held_left > 0 & emit then
+    elsif held_valid & held_left > 0 & leave then
       held_left := held_left - 1;
     endif;
 
-    -- Take the done from the FTL; ready follows valid by a cycle
-    done_pass := ftl_done_valid & !done_take;
+    -- Take the done from the FTL; ready follows valid by a cycle and stays low while a
+    -- packet of the offered tag is in progress at the port
+    done_pass := false;
+    if ftl_done_valid & !done_take then
+      done_pass := true;
+      if port_open then done_pass := port_tag != ftl_done_tag; endif;
+    endif;
     if done_take then
-      assert life[ftl_done_tag] = L_OFFER "media done for a tag that is not waiting for one";
-      life[ftl_done_tag] := L_REQ;
+      t := ftl_done_tag;
+      if done_accept then
+        assert kind[t] = K_READ & life[t] = L_OFFER
+          "media done accepted for a command that is not waiting for one";
+        life[t] := L_REQ;
+        at_ftl[t] := false;
+      else
+        assert !(kind[t] = K_READ & life[t] = L_OFFER) "media done of a command at the FTL dropped";
+      endif;
       ftl_done_valid := false;
       undefine ftl_done_tag;
     endif;
@@ -728,7 +798,7 @@ procedure clock(aw_ready : boolean; w_ready : boolean; bresp : 0..2);
       endfor;
     endif;
 
-    -- Hold one firmware post and one rejection
+    -- Hold one firmware post
     if fw_accept then
       assert life[fw_post_tag] = L_OFFER "firmware post for a tag not at firmware";
       life[fw_post_tag] := L_REQ;
@@ -739,17 +809,6 @@ procedure clock(aw_ready : boolean; w_ready : boolean; bresp : 0..2);
     elsif win_load & creq_grant = 1 then
       fw_hold_valid := false;
       undefine fw_hold_tag;
-    endif;
-    if rej_accept then
-      assert life[reject_tag] = L_OFFER "rejection for a tag not at the PRP walker";
-      life[reject_tag] := L_REQ;
-      rej_hold_valid := true;
-      rej_hold_tag := reject_tag;
-      reject_valid := false;
-      undefine reject_tag;
-    elsif win_load & creq_grant = 2 then
-      rej_hold_valid := false;
-      undefine rej_hold_tag;
     endif;
 
     -- Present the request with the status sampled after the table read
@@ -875,37 +934,61 @@ procedure clock(aw_ready : boolean; w_ready : boolean; bresp : 0..2);
     ----------------------------------------------------------------------------
     -- Free the tag released last cycle
 
+    if slot_free then
+      if pool_busy & pool_tag = slot_tag then
+        pool_busy := false;
+        undefine pool_tag;
+      endif;
+    endif;
     if free_in then
       assert life[free_tag] = L_WRITTEN "tag freed twice, or before its entry was written";
       clear_tag(free_tag);
     endif;
   end;
 
--- Environment: new commands, FTL, firmware and PRP walker
+-- Environment: new commands, FTL and firmware
 -- An input event is applied after the clock edge, so it sees which of its held outputs
--- were taken and offers the next one for the following cycle.
+-- were taken and offers the next one for the following cycle. A Read starts with its
+-- media command transfer, which sets the tag at the FTL from the next cycle on.
 
 const
   EV_READ_LONG  : 0;
   EV_READ_SPLIT : 1;
   EV_FW_CMD     : 2;
-  EV_REJ_CMD    : 3;
-  EV_PACKET     : 4;
-  EV_DONE       : 5;
-  EV_FW_POST    : 6;
-  EV_REJECT     : 7;
+  EV_PACKET     : 3;
+  EV_DONE       : 4;
+  EV_FW_POST    : 5;
 
 type
-  tag_event : EV_READ_LONG..EV_REJECT;
+  tag_event : EV_READ_LONG..EV_FW_POST;
 
--- A cheap test on the state before the edge, so that most rules are off
+-- The FTL holds a Read from its media command transfer until its done is accepted
+function held_by_ftl(t : tag_id) : boolean;
+begin
+  return kind[t] = K_READ & (life[t] = L_EXEC | life[t] = L_OFFER);
+end;
+
+-- A dropped packet naming the tag still waits in the skid buffer
+function stray_waits(t : tag_id) : boolean;
+begin
+  for i : 0..SKID_DEPTH-1 do
+    if i < skid_count then
+      if skid[i].stray & skid[i].tag = t then return true; endif;
+    endif;
+  endfor;
+  return false;
+end;
+
+-- A cheap test on the state before the edge, so that most rules are off. While
+-- draining, the only command that starts is a Read sent to the FTL on a free tag
+-- that a dropped packet named, while that packet still waits in the skid buffer.
 function event_possible(e : tag_event; t : tag_id) : boolean;
 begin
-  if e <= EV_REJ_CMD then return life[t] = L_FREE & !draining; endif;
+  if e <= EV_READ_SPLIT then return life[t] = L_FREE & (!draining | stray_waits(t)); endif;
+  if e = EV_FW_CMD then return life[t] = L_FREE & !draining; endif;
   if e = EV_PACKET then return kind[t] = K_READ & life[t] = L_EXEC & sent[t] = 0; endif;
   if e = EV_DONE then return kind[t] = K_READ & life[t] = L_EXEC; endif;
-  if e = EV_FW_POST then return kind[t] = K_FW & life[t] = L_EXEC; endif;
-  return kind[t] = K_REJ & life[t] = L_EXEC;
+  return kind[t] = K_FW & life[t] = L_EXEC;
 end;
 
 function event_allowed(e : tag_event; t : tag_id) : boolean;
@@ -920,10 +1003,23 @@ begin
              !(ftl_beat_valid & ftl_beat.tag = t);
     case EV_FW_POST:
       return !fw_post_valid;
-    case EV_REJECT:
-      return !reject_valid;
   endswitch;
   return true;
+end;
+
+procedure offer_beat(t : tag_id; last : boolean; stray : boolean);
+begin
+  ftl_beat_valid := true;
+  ftl_beat.tag := t;
+  ftl_beat.last := last;
+  undefine ftl_beat.drop;
+  ftl_beat.stray := stray;
+  ftl_open := !last;
+  if last then
+    undefine ftl_open_tag;
+  else
+    ftl_open_tag := t;
+  endif;
 end;
 
 procedure apply_event(e : tag_event; t : tag_id);
@@ -932,20 +1028,21 @@ begin
     case EV_READ_LONG, EV_READ_SPLIT:
       kind[t] := K_READ;
       if e = EV_READ_LONG then geo[t] := G_LONG; else geo[t] := G_SPLIT; endif;
+      if e = EV_READ_SPLIT & !pool_busy then
+        pool_busy := true;
+        pool_tag := t;
+        in_pool[t] := true;
+      endif;
+      error_bit[t] := false;
+      at_ftl[t] := true;
       life[t] := L_EXEC;
     case EV_FW_CMD:
       kind[t] := K_FW;
-      life[t] := L_EXEC;
-    case EV_REJ_CMD:
-      kind[t] := K_REJ;
+      error_bit[t] := false;
       life[t] := L_EXEC;
     case EV_PACKET:
       sent[t] := 1;
-      ftl_beat_valid := true;
-      ftl_beat.tag := t;
-      ftl_beat.last := beats_of(t) = 1;
-      ftl_open := beats_of(t) > 1;
-      if ftl_open then ftl_open_tag := t; endif;
+      offer_beat(t, beats_of(t) = 1, false);
     case EV_DONE:
       ftl_done_valid := true;
       ftl_done_tag := t;
@@ -953,10 +1050,6 @@ begin
     case EV_FW_POST:
       fw_post_valid := true;
       fw_post_tag := t;
-      life[t] := L_OFFER;
-    case EV_REJECT:
-      reject_valid := true;
-      reject_tag := t;
       life[t] := L_OFFER;
   endswitch;
 end;
@@ -966,15 +1059,8 @@ var t : tag_id;
 begin
   t := ftl_open_tag;
   sent[t] := sent[t] + 1;
-  ftl_beat_valid := true;
-  ftl_beat.tag := t;
-  ftl_beat.last := sent[t] = beats_of(t);
-  if ftl_beat.last then
-    ftl_open := false;
-    undefine ftl_open_tag;
-  endif;
+  offer_beat(t, sent[t] = beats_of(t), false);
 end;
-
 
 -- Clock edges with the inputs of the cycle
 -- Host inputs: one ready for AW and W, and a B response (0 none, 1 OKAY, 2 SLVERR). At
@@ -1007,11 +1093,14 @@ ruleset bus_ready : boolean; bresp : 0..2 do
   endruleset;
 endruleset;
 
-
 -- Drain from any state
 -- While draining, no command starts. A tag that can never finish then leaves a state in
 -- which no rule changes anything, which the stuttering deadlock check reports. The drain
 -- ends only once every tag is free and the path is empty, so an idle path is no deadlock.
+-- A drain may begin with one FTL fault: a packet or a done naming a tag that the FTL
+-- does not hold, or the done of a Read whose packet is in progress at the port. Every
+-- drained state is also reached without draining, so this tries each fault in every
+-- state, and the deadlock check still sees a finite drain.
 
 rule "start draining"
   !draining
@@ -1020,11 +1109,42 @@ begin
   draining := true;
 end;
 
+ruleset t : tag_id do
+  rule "start draining after a packet naming a tag not at the FTL"
+    !draining & !held_by_ftl(t) & !ftl_open & !ftl_beat_valid
+  ==>
+  begin
+    draining := true;
+    offer_beat(t, true, true);
+  end;
+
+  rule "start draining after a done naming a tag not at the FTL"
+    !draining & !held_by_ftl(t) & !ftl_done_valid
+  ==>
+  begin
+    draining := true;
+    ftl_done_valid := true;
+    ftl_done_tag := t;
+  end;
+
+  rule "start draining after a done during its own packet"
+    !draining & kind[t] = K_READ & life[t] = L_EXEC & !ftl_done_valid &
+    port_open & port_tag = t
+  ==>
+  begin
+    draining := true;
+    ftl_done_valid := true;
+    ftl_done_tag := t;
+    life[t] := L_OFFER;
+  end;
+endruleset;
+
 rule "stop draining"
   draining &
   (forall t : tag_id do life[t] = L_FREE end) &
   !tag_free_valid & pending_count = 0 & !aw_reg_valid & host_aw = 0 & host_w = 0 &
-  irq = I_IDLE & !irq_pending & !irq_evt_valid
+  irq = I_IDLE & !irq_pending & !irq_evt_valid & !ftl_beat_valid & skid_count = 0 &
+  m2h = M_IDLE & !ftl_done_valid
 ==>
 begin
   draining := false;
@@ -1066,9 +1186,6 @@ cover "completion request with Data Transfer Error"
 cover "fence release meets a firmware post"
   fence_count > 0 & fence_queue[0].before = 0 & fw_hold_valid;
 
-cover "fence release meets a rejection"
-  fence_count > 0 & fence_queue[0].before = 0 & rej_hold_valid;
-
 cover "write limit reached"
   pending_count = MAX_WRITES;
 
@@ -1081,3 +1198,20 @@ cover "message offered while an entry waits for the bus"
 cover "second data burst waiting for its AW"
   m2h = M_STREAM & m2h_aw0 & !m2h_aw1 & m2h_burst = 1;
 
+cover "packet naming a tag not at the FTL dropped"
+  m2h = M_DROP;
+
+cover "done naming a tag not at the FTL offered"
+  ftl_done_valid & !held_by_ftl(ftl_done_tag);
+
+cover "done offered while a packet of its tag is in progress"
+  ftl_done_valid & port_open & port_tag = ftl_done_tag & held_by_ftl(ftl_done_tag);
+
+cover "burst address from the list slot still to issue after the done was accepted"
+  m2h = M_STREAM & in_pool[m2h_tag] & life[m2h_tag] = L_REQ & !m2h_aw1;
+
+cover "list slot in use"
+  pool_busy;
+
+cover "dropped packet waiting while its tag is at the FTL again"
+  exists i : 0..SKID_DEPTH-1 do i < skid_count & skid[i].drop & at_ftl[skid[i].tag] end;

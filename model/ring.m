@@ -1,22 +1,29 @@
 -- Host and controller ring protocol with CQ credit at claim
 
 const
-  CQ_SIZE  : 4;
-  SQ_SIZE  : 3;
-  NUM_SQ   : 2;
-  NUM_TAGS : 4;
-  NUM_CID  : 2;
+  CQ_SIZE   : 4;
+  SQ_SIZE   : 3;
+  NUM_SQ    : 2;
+  NUM_TAGS  : 4;
+  NUM_CID   : 2;
+  MAX_READS : 2;
+  MAX_CLAIM : 2;
 
 type
-  cq_index  : 0..CQ_SIZE-1;
-  sq_index  : 0..SQ_SIZE-1;
-  sq_id     : 0..NUM_SQ-1;
-  tag_id    : scalarset(NUM_TAGS);
-  wq_index  : 0..NUM_TAGS-1;
-  cid_id    : 0..NUM_CID-1;
-  tag_count : 0..NUM_TAGS;
-  slot_count: 0..CQ_SIZE;
-  tag_state : enum { FREE, FETCHED, CONSUMED, DONE };
+  cq_index   : 0..CQ_SIZE-1;
+  sq_index   : 0..SQ_SIZE-1;
+  sq_id      : scalarset(NUM_SQ);
+  tag_id     : scalarset(NUM_TAGS);
+  wq_index   : 0..NUM_TAGS-1;
+  cid_id     : 0..NUM_CID-1;
+  tag_count  : 0..NUM_TAGS;
+  slot_count : 0..CQ_SIZE;
+  read_index : 0..MAX_READS-1;
+  read_count : 0..MAX_READS;
+  claim_size : 1..MAX_CLAIM;
+  claim_index: 0..MAX_CLAIM-1;
+  -- FETCHED: read issued; QUEUED: in the dispatch queue; RELEASED: left it
+  tag_state  : enum { FREE, FETCHED, QUEUED, RELEASED };
 
   entry : record
     p    : boolean;
@@ -30,6 +37,15 @@ type
     sq    : sq_id;
     slot  : sq_index;
     cid   : cid_id;
+    -- ghost: a consume covering the entry was performed
+    covered : boolean;
+  end;
+
+  read_record : record
+    sq       : sq_id;
+    size     : claim_size;
+    returned : boolean;
+    tag      : array [claim_index] of tag_id;
   end;
 
   cq_write : record
@@ -61,17 +77,27 @@ var
   cq_db_pend   : boolean;
   cq_db_val    : cq_index;
 
-  -- controller side
+  -- context store
   c_sq_tail    : array [sq_id] of sq_index;
   c_sq_fetch   : array [sq_id] of sq_index;
   c_sq_head    : array [sq_id] of sq_index;
-  c_sq_out     : array [sq_id] of tag_count;
   c_cq_tail    : cq_index;
   c_cq_head    : cq_index;
   c_cq_phase   : boolean;
   c_inflight   : slot_count;
   c_blocked    : boolean;
+
+  -- fetch: open reads in issue order, each until its consume is performed
+  reads        : array [read_index] of read_record;
+  read_open    : read_count;
+  c_fatal      : boolean;
+
+  -- tracker: tags, dispatch queue in fetch order and release count
+  c_sq_out     : array [sq_id] of tag_count;
   tags         : array [tag_id] of tag_record;
+  dq           : array [wq_index] of tag_id;
+  dq_count     : tag_count;
+  release      : tag_count;
 
   -- CQ entry writes in flight, in issue order
   wq           : array [wq_index] of cq_write;
@@ -102,7 +128,44 @@ begin
   return CQ_SIZE - 1 - cq_dist(c_cq_head, c_cq_tail) - c_inflight;
 end;
 
-startstate
+function free_tags() : tag_count;
+var n : tag_count;
+begin
+  n := 0;
+  for t : tag_id do
+    if tags[t].state = FREE then n := n + 1; endif;
+  endfor;
+  return n;
+end;
+
+procedure clear_tag(t : tag_id);
+begin
+  tags[t].state := FREE;
+  undefine tags[t].sq;
+  undefine tags[t].slot;
+  undefine tags[t].cid;
+  undefine tags[t].covered;
+end;
+
+procedure drop_read(i : read_index);
+begin
+  for j : read_index do
+    if j >= i & j + 1 < read_open then
+      reads[j] := reads[j + 1];
+    endif;
+  endfor;
+  undefine reads[read_open - 1];
+  read_open := read_open - 1;
+end;
+
+procedure queue_tag(t : tag_id);
+begin
+  tags[t].state := QUEUED;
+  dq[dq_count] := t;
+  dq_count := dq_count + 1;
+end;
+
+procedure reset_all();
 begin
   for q : sq_id do
     h_sq_tail[q] := 0;
@@ -140,16 +203,22 @@ begin
   c_cq_phase := true;
   c_inflight := 0;
   c_blocked := false;
+  undefine reads;
+  read_open := 0;
+  c_fatal := false;
   for t : tag_id do
-    tags[t].state := FREE;
-    undefine tags[t].sq;
-    undefine tags[t].slot;
-    undefine tags[t].cid;
+    clear_tag(t);
   endfor;
-  for i : wq_index do
-    undefine wq[i];
-  endfor;
+  undefine dq;
+  dq_count := 0;
+  release := 0;
+  undefine wq;
   wq_count := 0;
+end;
+
+startstate
+begin
+  reset_all();
 end;
 
 function free_cid(q : sq_id) : 0..NUM_CID;
@@ -198,56 +267,143 @@ ruleset q : sq_id do
   end;
 endruleset;
 
--- Claim takes a tag and one CQ credit, or blocks the CQ
-ruleset q : sq_id; t : tag_id do
-  rule "fetch claims an entry"
-    tags[t].state = FREE & !c_blocked & c_sq_fetch[q] != c_sq_tail[q] & cq_credit() > 0
+-- Claim takes tags and CQ credit for up to MAX_CLAIM entries in one read, or blocks
+-- the CQ. The grant never crosses the ring end.
+ruleset q : sq_id; n : claim_size do
+  rule "fetch claims entries and issues the read"
+    !c_fatal & !c_blocked & read_open < MAX_READS & free_tags() >= n &
+    sq_dist(c_sq_fetch[q], c_sq_tail[q]) >= n & c_sq_fetch[q] + n <= SQ_SIZE &
+    cq_credit() >= n
   ==>
+  var k : 0..MAX_CLAIM;
   begin
-    assert sq_used[q][c_sq_fetch[q]] "fetch reads an entry the host did not submit";
-    tags[t].state := FETCHED;
-    tags[t].sq := q;
-    tags[t].slot := c_sq_fetch[q];
-    tags[t].cid := sq_mem[q][c_sq_fetch[q]];
-    c_sq_fetch[q] := (c_sq_fetch[q] + 1) % SQ_SIZE;
-    c_sq_out[q] := c_sq_out[q] + 1;
-    c_inflight := c_inflight + 1;
+    undefine reads[read_open];
+    reads[read_open].sq := q;
+    reads[read_open].size := n;
+    reads[read_open].returned := false;
+    k := 0;
+    for t : tag_id do
+      if k < n & tags[t].state = FREE then
+        assert sq_used[q][c_sq_fetch[q]] "fetch reads an entry the host did not submit";
+        tags[t].state := FETCHED;
+        tags[t].sq := q;
+        tags[t].slot := c_sq_fetch[q];
+        tags[t].cid := sq_mem[q][c_sq_fetch[q]];
+        tags[t].covered := false;
+        reads[read_open].tag[k] := t;
+        c_sq_fetch[q] := (c_sq_fetch[q] + 1) % SQ_SIZE;
+        k := k + 1;
+      endif;
+    endfor;
+    read_open := read_open + 1;
+    c_sq_out[q] := c_sq_out[q] + n;
+    c_inflight := c_inflight + n;
   end;
 endruleset;
 
 ruleset q : sq_id do
   rule "claim finds no CQ credit"
-    !c_blocked & c_sq_fetch[q] != c_sq_tail[q] & cq_credit() = 0
+    !c_fatal & !c_blocked & c_sq_fetch[q] != c_sq_tail[q] & cq_credit() = 0
   ==>
   begin
     c_blocked := true;
   end;
 endruleset;
 
--- Consume in fetch order; only a consumed command may execute
+function first_unreturned() : read_count;
+begin
+  for i : read_index do
+    if i < read_open then
+      if !reads[i].returned then return i; endif;
+    endif;
+  endfor;
+  return MAX_READS;
+end;
+
+-- Reads return in issue order; every entry enters the dispatch queue
+rule "fetch read returns"
+  first_unreturned() < MAX_READS
+==>
+var i : read_index;
+begin
+  i := first_unreturned();
+  for k : claim_index do
+    if k < reads[i].size then queue_tag(reads[i].tag[k]); endif;
+  endfor;
+  reads[i].returned := true;
+end;
+
+-- A read error drops the entry it hits and every later entry of the read. The entries
+-- before it were already delivered and stay queued, but no consume covers them. Fetch
+-- stops for good, and the host must reset the controller.
+ruleset e : claim_index do
+  rule "fetch read returns with an error"
+    first_unreturned() < MAX_READS & e < reads[first_unreturned()].size
+  ==>
+  var i : read_index;
+      q : sq_id;
+  begin
+    i := first_unreturned();
+    q := reads[i].sq;
+    for k : claim_index do
+      if k < reads[i].size then
+        if k < e then
+          queue_tag(reads[i].tag[k]);
+        else
+          clear_tag(reads[i].tag[k]);
+          c_sq_out[q] := c_sq_out[q] - 1;
+        endif;
+      endif;
+    endfor;
+    drop_read(i);
+    c_fatal := true;
+  end;
+endruleset;
+
+-- The store performs the oldest consume, and its cons_done adds to the release count
+rule "store performs a consume"
+  read_open > 0 & reads[0].returned
+==>
+var q : sq_id;
+begin
+  q := reads[0].sq;
+  c_sq_head[q] := (c_sq_head[q] + reads[0].size) % SQ_SIZE;
+  release := release + reads[0].size;
+  for k : claim_index do
+    if k < reads[0].size then tags[reads[0].tag[k]].covered := true; endif;
+  endfor;
+  drop_read(0);
+end;
+
+-- The queue head leaves only against the release count, and then whatever the PRP
+-- walker or the mailbox is doing. A fetch error stops the queue.
+rule "dispatch queue head leaves"
+  dq_count > 0 & release > 0 & !c_fatal
+==>
+var t : tag_id;
+begin
+  t := dq[0];
+  assert tags[t].state = QUEUED "dispatch queue holds a tag that is not queued";
+  assert tags[t].covered "entry leaves the dispatch queue before the consume that covers it";
+  tags[t].state := RELEASED;
+  for i : wq_index do
+    if i + 1 < dq_count then dq[i] := dq[i + 1]; endif;
+  endfor;
+  undefine dq[dq_count - 1];
+  dq_count := dq_count - 1;
+  release := release - 1;
+end;
+
+-- Media and firmware finish released commands in any order
 ruleset t : tag_id do
-  rule "fetch consumes"
-    tags[t].state = FETCHED & tags[t].slot = c_sq_head[tags[t].sq]
-  ==>
-  begin
-    c_sq_head[tags[t].sq] := (c_sq_head[tags[t].sq] + 1) % SQ_SIZE;
-    tags[t].state := CONSUMED;
-  end;
-
-  rule "media completes, in any order"
-    tags[t].state = CONSUMED
-  ==>
-  begin
-    tags[t].state := DONE;
-  end;
-
   rule "completion engine posts"
-    tags[t].state = DONE & wq_count < NUM_TAGS
+    tags[t].state = RELEASED & wq_count < NUM_TAGS
   ==>
   var q : sq_id;
   begin
     q := tags[t].sq;
     assert (c_cq_tail + 1) % CQ_SIZE != c_cq_head "post finds the CQ full";
+    assert tags[t].covered "post before the consume that covers the command";
     wq[wq_count].slot := c_cq_tail;
     wq[wq_count].value.p := c_cq_phase;
     wq[wq_count].value.sq := q;
@@ -258,10 +414,7 @@ ruleset t : tag_id do
     if c_cq_tail = 0 then c_cq_phase := !c_cq_phase; endif;
     c_inflight := c_inflight - 1;
     c_sq_out[q] := c_sq_out[q] - 1;
-    tags[t].state := FREE;
-    undefine tags[t].sq;
-    undefine tags[t].slot;
-    undefine tags[t].cid;
+    clear_tag(t);
   end;
 endruleset;
 
@@ -340,6 +493,14 @@ begin
   undefine cq_db_val;
 end;
 
+-- After a fatal error the host clears CC.EN, which empties every queue and tag
+rule "host resets the controller after a fatal error"
+  c_fatal
+==>
+begin
+  reset_all();
+end;
+
 -- Nothing lost or duplicated: every outstanding command is in exactly one place
 function out_count(q : sq_id) : 0..NUM_CID;
 var n : 0..NUM_CID;
@@ -378,7 +539,18 @@ begin
   return n;
 end;
 
+function queued_tags() : tag_count;
+var n : tag_count;
+begin
+  n := 0;
+  for t : tag_id do
+    if tags[t].state = QUEUED then n := n + 1; endif;
+  endfor;
+  return n;
+end;
+
 invariant "every outstanding command is in exactly one place"
+  !c_fatal ->
   forall q : sq_id do
     out_count(q) = sq_dist(c_sq_fetch[q], h_sq_tail[q]) + c_sq_out[q] + written_count(q)
   end;
@@ -396,3 +568,20 @@ end;
 
 invariant "claimed commands match the tags in use"
   claimed() = busy_tags();
+
+invariant "the dispatch queue holds exactly the queued tags"
+  dq_count = queued_tags() & release <= dq_count;
+
+-- Situations the run must reach
+
+cover "an entry waits in the dispatch queue for its consume"
+  exists t : tag_id do tags[t].state = QUEUED & !tags[t].covered end;
+
+cover "released entries wait behind one no consume covers"
+  dq_count > 1 & release > 0 & !tags[dq[0]].covered;
+
+cover "two reads open with the older one returned"
+  read_open = MAX_READS & reads[0].returned;
+
+cover "claim blocked by CQ credit"
+  c_blocked;
