@@ -274,8 +274,10 @@ CC.EN 1 to 0           Fetch, dispatch and new host reads and writes stop at
                        clears CSTS.RDY, CSTS.SHST and CSTS.CFS. No host write is
                        issued once RDY is 0. CC, AQA, ASQ, ACQ, the MSI-X table
                        and firmware configuration keep their values.
-fatal error            CSTS.CFS = 1, fetch stops, event 6. The host recovers
-                       with CC.EN 1 to 0.
+fatal error            CSTS.CFS = 1, fetch stops, event 6. After a fetch read
+                       error no fetched command is dispatched either, because
+                       the failed read left entries that no consume covers.
+                       The host recovers with CC.EN 1 to 0.
 ``rst``                Every register returns to its reset value; MSI-X mask bits
                        are 1; nothing is in flight. The AXI bridge, the FTL and
                        firmware are reset with the block.

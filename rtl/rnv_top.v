@@ -591,6 +591,7 @@ module rnv_top (
         .rsv_avail          (rsv_avail),
         .rsv_avail_io       (rsv_avail_io),
         .cfg_lbads          (cfg_lbads),
+        .fetch_fatal        (fetch_fatal),
         .rsv_valid          (rsv_valid),
         .rsv_count          (rsv_count),
         .unrsv_valid        (unrsv_valid),

@@ -8,6 +8,7 @@ module rnv_tracker_disp #(
     input  wire                    rst,
     input  wire                    ctl_clear,
     input  wire                    ctl_stop,
+    input  wire                    fetch_fatal,
     input  wire                    push_valid,
     input  wire [  `RNV_TAG_W-1:0] push_tag,
     input  wire                    push_media,
@@ -76,7 +77,11 @@ module rnv_tracker_disp #(
     wire [TAG_W-1:0] head_tag = queue_out_data[TAG_W-1:0];
 
     // Release the head once consumed, never while stopped, and never hold it
-    wire head_pop = queue_out_valid && (release_count_reg != {REL_W{1'b0}}) && !ctl_stop;
+    // A failed fetch read leaves entries that no consume covers, and a later consume would
+    // release them in place of its own, so the queue stops at the first fetch error.
+    reg fatal_stop_reg;
+    wire head_pop = queue_out_valid && (release_count_reg != {REL_W{1'b0}}) && !ctl_stop &&
+                    !fatal_stop_reg;
     wire head_to_mbx = head_pop && !head_media;
 
     wire [REL_W-1:0] release_add = cons_done_valid
@@ -115,6 +120,15 @@ module rnv_tracker_disp #(
         .out_data (queue_out_data),
         .count    (queue_count)
     );
+
+    // Stop at a fetch error until the controller reset clears it
+    always @(posedge clk) begin
+        if (rst || ctl_clear) begin
+            fatal_stop_reg <= 1'b0;
+        end else if (fetch_fatal) begin
+            fatal_stop_reg <= 1'b1;
+        end
+    end
 
     // Count entries covered by a consume
     always @(posedge clk) begin

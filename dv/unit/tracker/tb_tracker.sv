@@ -158,6 +158,7 @@ module tb_tracker;
         .rst                (rst),
         .ctl_clear          (ctl_clear),
         .ctl_stop           (ctl_stop),
+        .fetch_fatal        (1'b0),
         .cfg_lbads          (cfg_lbads),
         .rsv_avail          (rsv_avail),
         .rsv_avail_io       (rsv_avail_io),
