@@ -26,7 +26,7 @@ export TMPDIR := /tmp
 all: check
 
 # Everything CI runs, as the README's test command
-check: lint elab formal mutants test
+check: lint elab formal mutants coverage test
 
 # Lint every shipped build
 lint: lint-verilator lint-slang
@@ -67,8 +67,9 @@ model:
 formal:
 	$(MAKE) -C formal
 
+# Line, branch and cover-point coverage under Verilator
 coverage:
-	$(PYTHON) dv/coverage.py --build $(BUILD)/coverage
+	$(PYTHON) dv/coverage.py --build $(BUILD)/coverage --jobs $(JOBS)
 
 mutants:
 	SIM_TEMPLATE='$(SIM_TEMPLATE)' SIM_BUILD_TEMPLATE='$(SIM_BUILD_TEMPLATE)' $(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS)

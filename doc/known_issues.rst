@@ -18,14 +18,9 @@ Failing tests
 Checks not run in CI
 --------------------
 
-* Line and branch coverage (``make coverage``) is not part of ``make check``. The
-  top-level testbench's rows run about fifteen times slower under Verilator than in
-  the simulator used for tests (``top_perf_s1`` alone about half an hour), so the
-  whole flow takes about 35 minutes on 8 cores,
-  past CI's half-hour aim. It was run by hand on the current RTL and passed (98.9%
-  of lines and branches); the figures are in the test plan's coverage section.
-* ``make model`` runs outside CI, as required. The ring model uses about three
-  quarters of its five-minute limit on 8 cores, so a slower machine may exceed it.
+* ``make model`` runs outside CI, as required. On 8 cores the models take 57 s
+  and 81 s of their five-minute limit, and up to 178 s while other jobs load the
+  machine.
 * ``make synth``, ``make pnr``, ``equiv-synth``, ``equiv-route``, ``netlist-check``
   and ``netlist-test`` run outside CI. Only ``four_slot`` runs on the synthesized
   netlist. No DRC beyond the router's own and no LVS were run, because there is no
@@ -42,14 +37,16 @@ Limits of the proofs and models
   reset to its first wrap; its covers are written but not run.
 * The completion-path Murphi model runs with 2 tags, because 3 did not finish in
   five minutes, so three-way request collisions are not checked. It leaves out
-  chunk resolution timing, early and late TLAST, H2M, deferred posts and resets.
+  chunk resolution timing, early and late TLAST, H2M, PRP rejections, deferred
+  posts and resets, and it tries FTL faults only one at a time, at the start of a
+  drain.
 * The ring model checks deadlock freedom but not livelock outside its drain mode.
 
 Design weaknesses
 -----------------
 
 * The layout needed a macro halo of 5 um and a placement density of 0.50 to close.
-  Its 41.2 ps of hold slack at the fast corner rests on a hold repair margin of
+  Its 41.1 ps of hold slack at the fast corner rests on a hold repair margin of
   50 ps, which adds about 6,900 std cells of hold buffering (``make pnr``).
 * The PRP walker takes one listed command at a time, so listed commands are
   served one list read after another. Under a long host read latency this limits
@@ -65,10 +62,13 @@ Design weaknesses
   M2H is idle. In ``random_multi`` seed 2 the drain took about 240,000 cycles,
   past the 200,000 that test allowed before the rework; its drain limit was raised
   to 400,000 by a lead decision, the limit being a hang watchdog, not a target.
-* A done taken in the same cycle as the first beat of a packet of its own tag
-  completes the command with the FTL's status, and the packet is dropped as one
-  for a tag not at the FTL. Only an FTL that breaks its rule of giving a Read's
-  done after its data can cause this; the event log reports it.
+* A done taken before the first beat of a packet of its own tag (in the same cycle,
+  or earlier, or between two chunks) completes the command with the FTL's status,
+  and the rest of its data is dropped as naming a tag not at the FTL. A done or
+  first beat for a tag not at the FTL that is still waiting at its port when that
+  tag is sent to the FTL again counts for the new command. Only an FTL that breaks
+  its rules can cause either; the event log reports the first (completion-path
+  model, limits).
 * M2H starts resolving a packet only when its first beat leaves the input skid
   buffer, which costs about 10 to 14 cycles per packet. Back-to-back 4 KiB packets
   reach about 93% of the write bus in the data mover's unit test.

@@ -512,18 +512,29 @@ Coverage
 The simulator counts no line or branch coverage, so ``make coverage`` builds
 every testbench of the unit and top-level test lists again under Verilator with
 line and user coverage, runs every row with its seed and plusargs, and merges
-the data of the passing runs. Only files under ``rtl/`` are counted. The
-testbench files carry no coverage. The checkers are instrumented so that their
-cover properties are counted, and their lines are not reported.
+the data of the passing runs. ``make check`` runs it after ``mutants`` and
+before ``test``. Only files under ``rtl/`` are counted. The testbench files
+carry no coverage. The checkers are instrumented so that their cover properties
+are counted, and their lines are not reported. Rows marked ``random-init`` start
+from Verilator's default initial state, because the random start is an option
+of the simulator.
 
 You run it as ``make coverage``, or as ``python3 dv/coverage.py --build
 build/coverage`` with ``--only REGEX`` to select rows. It prints a table per
 file and per unit, the totals, each exclusion with what it removed, and the
-cover points. It fails when a testbench does not build, a run fails, a total is
-below 90%, an exclusion has no reason or matches nothing, or a cover point of
-the table above or a cover property of a checker was never reached. A failing
-row listed in the known-issues list is reported as known, and its data is not
-merged.
+cover points. It fails when Verilator or ``verilator_coverage`` is missing, a
+testbench does not build within 40 minutes, a run fails, crashes, ends without
+its result line or its coverage data, or runs past an hour, the merge fails, a
+total is below 90%, an exclusion has no reason or matches nothing, or a cover
+point of the table above or a cover property of a checker was never reached. A
+failing row listed in the known-issues list is reported as known, and its data
+is not merged.
+
+The top-level testbench is built first on all ``--jobs`` (``make`` passes the
+core count), the unit testbenches on two jobs each beside it, and the rows of a
+testbench start as soon as it is built. Rows run ``--jobs`` at a time, the
+slowest of the last run in the same build folder first. The objects of each
+build are deleted once it links, which saves about 1.5 GB.
 
 A line is a statement line of a block or of a branch arm, and it counts as hit
 when every block on it ran. A branch is an if or else arm, a side of ``?:``, or
@@ -549,11 +560,11 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make coverage`` on the current RTL, from all
-87 rows of the unit and top-level test lists with the three exclusions; every row
-passed and every cover point and checker cover property was reached. The run took
-35 minutes on 8 cores shared with other jobs (3 minutes to build the top-level
-testbench, most of the rest in the ``perf`` row), which is why it is not part of
-CI.
+106 rows of the unit and top-level test lists with the three exclusions (474 s on
+8 cores, with other jobs on the machine). No row is left out. Every row passed, and
+every cover point and checker cover property was reached except the checker cover
+of 16 data reads outstanding, which the one-chunk rule of H2M makes unreachable; it
+was replaced by a cover of the two reads of one chunk.
 
 ==========  ==================  ==================
 unit        lines               branches
@@ -561,14 +572,14 @@ unit        lines               branches
 axi         84/85, 98.8%        34/35, 97.1%
 common      57/57, 100%         30/30, 100%
 cpl         32/32, 100%         14/14, 100%
-dma         248/252, 98.4%      125/126, 99.2%
+dma         291/291, 100%       156/156, 100%
 irq         148/148, 100%       70/70, 100%
-prp         395/395, 100%       203/203, 100%
-qctx        525/528, 99.4%      217/219, 99.1%
-regs        508/526, 96.6%      217/224, 96.9%
-sq_fetch    100/101, 99.0%      46/47, 97.9%
-tracker     254/254, 100%       126/126, 100%
-total       2351/2378, 98.9%    1082/1094, 98.9%
+prp         472/474, 99.6%      248/250, 99.2%
+qctx        524/527, 99.4%      217/219, 99.1%
+regs        509/526, 96.8%      218/224, 97.3%
+sq_fetch    102/103, 99.0%      50/51, 98.0%
+tracker     314/314, 100%       168/168, 100%
+total       2533/2557, 99.1%    1205/1217, 99.0%
 ==========  ==================  ==================
 
 The points still missed are these:
@@ -577,10 +588,54 @@ The points still missed are these:
 - an MSI-X table access answered in the cycle it is requested
 - enabling with an invalid CC, admin queue creation failing during enable, and
   a controller reset while a queue creation answer is pending
-- the H2M filler entered without a stop
 - reads of four firmware registers (interrupt enable, post DW0, queue operation
   base low and high)
 - the default arms of the queue context walk, reached only by an unknown queue
   operation
 - the SQ fetch reservation clamp, taken only with more than four reservations
   free
+
+Run time
+~~~~~~~~
+
+Most of the top-level testbench's time under Verilator went into its host memory
+model, which cleared a local 4 KiB page on every byte it read or wrote. The page
+is now filled in place, and the memory accessors and the check-table prediction
+are no longer inlined, which cut the generated C++ from 38.7 MB to 13.1 MB.
+Neither change alters what a test does or checks.
+
+The times below are wall-clock times on 8 cores with ``--jobs 8``, on a machine
+shared with other jobs at a load average of 13 to 27. The earlier figures are
+those of the flow before the change.
+
+==========================================  ===============  =====================
+step                                        before           now
+==========================================  ===============  =====================
+``make coverage``, from an empty folder     35 min           415 s
+top-level testbench build                   307 s alone      134 s beside the unit
+                                                             builds, 62 s alone
+``top_perf_s1`` with 1,000 commands         87 s             8.8 s
+``top_perf_s1``                             about 30 min     248 s
+==========================================  ===============  =====================
+
+The slowest rows of that run took the following times. The CPU time is the one
+Verilator reports at the end of each run.
+
+==================================  ===========  ========
+row                                 wall-clock   CPU
+==================================  ===========  ========
+``top_perf_s1``                     248 s        151 s
+``top_random_multi_s2``             156 s        45 s
+``top_random_multi_s1``             154 s        47 s
+``dma_s2``                          74 s         20 s
+``dma_s1``                          71 s         21 s
+``top_namespaces_s1``               37 s         8 s
+``top_corner_prp_pool_s2``          34 s         10 s
+==================================  ===========  ========
+
+The whole run used 1,502 s of CPU, 428 s of it in the 90 rows and the rest in
+the builds. The slowest build was the unit testbench ``tb_regs``, at 318 s on two
+jobs. A 2-core machine should therefore take about 13 minutes, because no chain of
+steps (the top-level build on two jobs, then ``top_perf_s1``, about 5 minutes)
+is longer than half the CPU time. The 2-core time, the run on an idle 8-core
+machine and ``make check`` as a whole with coverage in it were not measured.

@@ -8,6 +8,7 @@ import fnmatch
 import os
 import re
 import shlex
+import shutil
 import subprocess
 import sys
 import time
@@ -29,7 +30,8 @@ coverage_off -file "dv/unit/*"
 # Verilator refuses a task marked no_inline_task that touches module variables
 # (IMPURE) unless that warning is off. Such marks keep the top-level testbench
 # from being copied into every call site, without which its build did not end
-# within 15 minutes.
+# within 15 minutes. The C++ is compiled at -O1, because -O2 took 75% more
+# compile time for runs only 6% faster.
 BUILD_FLAGS = [
     "--binary", "--timing", "--assert",
     "--coverage-line", "--coverage-user",
@@ -66,14 +68,28 @@ def bench_dir(build, key):
 
 # Build and run
 
+def source_bytes(filelist):
+    """Size of every source a file list names, through nested lists, as a build cost"""
+    total = 0
+    with open(os.path.join(ROOT, filelist)) as handle:
+        words = handle.read().split()
+    for index, word in enumerate(words):
+        if index > 0 and words[index - 1] == "-f":
+            total += source_bytes(word)
+        elif not word.startswith(("+", "-")) and os.path.isfile(os.path.join(ROOT, word)):
+            total += os.path.getsize(os.path.join(ROOT, word))
+    return total
+
+
 def build_bench(key, build, config, threads, timeout):
     filelist, top = key
     directory = bench_dir(build, key)
     os.makedirs(directory, exist_ok=True)
     log_path = os.path.join(directory, "build.log")
+    objects = os.path.join(directory, "obj")
     command = ["verilator"] + BUILD_FLAGS + ["-j", str(threads), config,
                                              "--top-module", top, "-f", filelist,
-                                             "-Mdir", os.path.join(directory, "obj")]
+                                             "-Mdir", objects]
     start = time.time()
     try:
         done = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE,
@@ -86,8 +102,14 @@ def build_bench(key, build, config, threads, timeout):
         code = -1
     with open(log_path, "w") as handle:
         handle.write("$ " + " ".join(shlex.quote(word) for word in command) + "\n" + output)
-    binary = os.path.join(directory, "obj", "V" + top)
+    binary = os.path.join(objects, "V" + top)
     ok = code == 0 and os.path.exists(binary)
+
+    # Drop the objects and precompiled headers, about 1.5 GB over all testbenches
+    if ok:
+        for name in os.listdir(objects):
+            if name.endswith((".o", ".a", ".gch")):
+                os.remove(os.path.join(objects, name))
     errors = [line for line in output.splitlines() if line.startswith("%Error")]
     return key, ok, binary, errors[:5], time.time() - start, log_path
 
@@ -361,6 +383,13 @@ def main():
         handle.write(CONFIG_TEXT)
     failures = []
 
+    # Check the tools, since a missing one fails the run
+    missing = [tool for tool in ("verilator", "verilator_coverage") if not shutil.which(tool)]
+    if missing and not args.report_only:
+        log(f"coverage: {', '.join(missing)} not found")
+        log("coverage: FAILED")
+        return 1
+
     # Check the exclusions first
     exclusions, problems = read_exclusions(args.exclusions)
     for problem in problems:
@@ -376,72 +405,79 @@ def main():
     known = read_known(args.known)
     keys = list(dict.fromkeys(bench_key(row) for row in rows))
 
-    # Build every testbench, the largest first
-    def size(key):
-        with open(os.path.join(ROOT, key[0])) as handle:
-            return len(handle.read().split())
-    keys.sort(key=size, reverse=True)
-    binaries = {}
-    if args.report_only:
-        keys = []
-        binaries = {bench_key(row): None for row in rows}
-    else:
-        log(f"coverage: building {len(keys)} testbenches, {args.jobs} jobs")
-    workers = max(1, args.jobs // 2)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        futures = []
-        for index, key in enumerate(keys):
-            threads = args.jobs if index == 0 else 2
-            futures.append(pool.submit(build_bench, key, build, config, threads,
-                                       args.build_timeout))
-        for future in concurrent.futures.as_completed(futures):
-            key, ok, binary, errors, seconds, log_path = future.result()
-            if ok:
-                binaries[key] = binary
-                log(f"BUILT {key[1]:16s} {key[0]:28s} {seconds:6.1f} s")
-            else:
-                log(f"NOBUILD {key[1]:14s} {key[0]:28s} [{log_path}]")
-                for error in errors:
-                    log(f"    {error}")
-                failures.append(f"testbench {key[1]} ({key[0]}) does not build")
-
-    # Run every row
-    runnable = [row for row in rows if bench_key(row) in binaries]
-    for row in rows:
-        if bench_key(row) not in binaries:
-            log(f"SKIP  {row['name']:28s} its testbench does not build")
-            failures.append(f"{row['name']} not run")
-    data_files = []
-    covers = collections.Counter()
-
     # Start the runs that took longest last time first, then the top-level ones
     def last_seconds(row):
         path = os.path.join(build, "runs", row["name"] + ".log")
         return judge(row, path, path)[6] if os.path.exists(path) else 0.0
-    longest = sorted(runnable, key=lambda row: (-last_seconds(row), row["top"] != "tb_top"))
-    if args.report_only:
-        log(f"coverage: reporting {len(runnable)} earlier runs")
-    else:
-        log(f"coverage: running {len(runnable)} tests, {args.jobs} at a time")
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        if args.report_only:
-            runs = os.path.join(build, "runs")
-            futures = [pool.submit(judge, row, os.path.join(runs, row["name"] + ".log"),
-                                   os.path.join(runs, row["name"] + ".dat")) for row in longest]
+
+    def ordered(chosen):
+        return sorted(chosen, key=lambda row: (-last_seconds(row), row["top"] != "tb_top"))
+
+    data_files = []
+    covers = collections.Counter()
+
+    def record(result):
+        row, ok, reason, checks, row_covers, data_path, seconds, log_path = result
+        if ok:
+            data_files.append(data_path)
+            covers.update(row_covers)
+            log(f"PASS  {row['name']:28s} {checks} checks, {seconds:6.1f} s")
+        elif row["name"] in known:
+            log(f"KNOWN {row['name']:28s} {reason}: {known[row['name']]}  [{log_path}]")
         else:
-            futures = [pool.submit(run_row, row, binaries[bench_key(row)], build,
-                                   args.run_timeout) for row in longest]
-        for future in concurrent.futures.as_completed(futures):
-            row, ok, reason, checks, row_covers, data_path, seconds, log_path = future.result()
-            if ok:
-                data_files.append(data_path)
-                covers.update(row_covers)
-                log(f"PASS  {row['name']:28s} {checks} checks, {seconds:6.1f} s")
-            elif row["name"] in known:
-                log(f"KNOWN {row['name']:28s} {reason}: {known[row['name']]}  [{log_path}]")
-            else:
-                log(f"FAIL  {row['name']:28s} {reason}  [{log_path}]")
-                failures.append(f"{row['name']} failed: {reason}")
+            log(f"FAIL  {row['name']:28s} {reason}  [{log_path}]")
+            failures.append(f"{row['name']} failed: {reason}")
+
+    if args.report_only:
+        log(f"coverage: reporting {len(rows)} earlier runs")
+        runs = os.path.join(build, "runs")
+        for row in ordered(rows):
+            record(judge(row, os.path.join(runs, row["name"] + ".log"),
+                         os.path.join(runs, row["name"] + ".dat")))
+    else:
+        # Build the largest testbench on every job and the others beside it, and
+        # start the rows of each as soon as it is built
+        keys.sort(key=lambda key: source_bytes(key[0]), reverse=True)
+        log(f"coverage: building {len(keys)} testbenches and running {len(rows)} tests, "
+            f"{args.jobs} jobs")
+        builders = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2))
+        runners = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
+        pending = {}
+        for index, key in enumerate(keys):
+            threads = args.jobs if index == 0 else 2
+            future = builders.submit(build_bench, key, build, config, threads,
+                                     args.build_timeout)
+            pending[future] = ("build", key)
+        built = 0
+        while pending:
+            done, _ = concurrent.futures.wait(pending,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kind, key = pending.pop(future)
+                if kind == "run":
+                    record(future.result())
+                    continue
+
+                key, ok, binary, errors, seconds, log_path = future.result()
+                built += 1
+                chosen = [row for row in rows if bench_key(row) == key]
+                if ok:
+                    log(f"BUILT {key[1]:16s} {key[0]:28s} {seconds:6.1f} s")
+                    for row in ordered(chosen):
+                        run = runners.submit(run_row, row, binary, build, args.run_timeout)
+                        pending[run] = ("run", key)
+                else:
+                    log(f"NOBUILD {key[1]:14s} {key[0]:28s} [{log_path}]")
+                    for error in errors:
+                        log(f"    {error}")
+                    failures.append(f"testbench {key[1]} ({key[0]}) does not build")
+                    for row in chosen:
+                        log(f"SKIP  {row['name']:28s} its testbench does not build")
+                        failures.append(f"{row['name']} not run")
+                if built == len(keys):
+                    log(f"coverage: every testbench built after {time.time() - started:.0f} s")
+        builders.shutdown()
+        runners.shutdown()
 
     if not data_files:
         log("coverage: no coverage data, so nothing can be measured")
@@ -450,13 +486,17 @@ def main():
 
     # Merge the data of the passing runs
     merged = os.path.join(build, "merged.dat")
-    subprocess.run(["verilator_coverage", "--write", merged] + sorted(data_files),
-                   cwd=ROOT, check=True, stdout=subprocess.DEVNULL)
-    subprocess.run(["verilator_coverage", "--write-info", os.path.join(build, "merged.info"),
-                    merged], cwd=ROOT, check=True, stdout=subprocess.DEVNULL)
-    subprocess.run(["verilator_coverage", "--annotate", os.path.join(build, "annotated"),
-                    "--annotate-points", merged], cwd=ROOT, check=True,
-                   stdout=subprocess.DEVNULL)
+    steps = [["--write", merged] + sorted(data_files),
+             ["--write-info", os.path.join(build, "merged.info"), merged],
+             ["--annotate", os.path.join(build, "annotated"), "--annotate-points", merged]]
+    for step in steps:
+        done = subprocess.run(["verilator_coverage"] + step, cwd=ROOT, stdout=subprocess.PIPE,
+                              stderr=subprocess.STDOUT, text=True, errors="replace")
+        if done.returncode != 0:
+            log(done.stdout.rstrip())
+            log(f"coverage: verilator_coverage {step[0]} exited with {done.returncode}")
+            log("coverage: FAILED")
+            return 1
     log(f"coverage: merged {len(data_files)} runs into {os.path.relpath(merged, ROOT)}")
 
     line_hits, branch_hits, user_hits = collect(parse_points(merged))

@@ -249,10 +249,15 @@ module rnv_dma_h2m_checker (
         m_axis_h2m_tvalid && chunk_known |->
         m_axis_h2m_tlast == (beat_index + 1'b1 == chunk_beats[0]));
 
+    // Sample the queue head into a plain signal, because Verilator cannot take the past
+    // value of a queue element
+    logic head_last;
+    assign head_last = chunk_known && chunk_last[0];
+
     a_open_clear :
     assert property (@(posedge clk) disable iff (rst || ctl_clear)
         axis_take && m_axis_h2m_tlast && chunk_known |=>
-        open_reg[$past(m_axis_h2m_tid)] != $past(chunk_last[0]));
+        open_reg[$past(m_axis_h2m_tid)] != $past(head_last));
 
     // No packet starts during a controller reset
     a_stop_no_start :

@@ -291,7 +291,9 @@ module rnv_top_checker (
   c_abort: cover property (@(posedge clk) media_abort_req && media_abort_ack);
   c_bme_low: cover property (@(posedge clk) !bus_master_enable && m_axi_rvalid);
   c_wr_full: cover property (@(posedge clk) wr_out == 16);
-  c_rd_data_full: cover property (@(posedge clk) rd_data_out == 16);
+  // H2M keeps one chunk of at most two reads in flight, so the limit of 16 is never
+  // reached; the cover shows the largest number it reaches
+  c_rd_data_chunk: cover property (@(posedge clk) rd_data_out == 2);
   c_h2m_flag: cover property (@(posedge clk) m_axis_h2m_tvalid && m_axis_h2m_tready && m_axis_h2m_tlast && m_axis_h2m_tuser[`RNV_CHUNK_W]);
 
 endmodule

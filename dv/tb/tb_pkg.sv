@@ -129,20 +129,23 @@ package tb_pkg;
     return x[47:40] ^ x[23:16];
   endfunction
 
+  // Fill a new page in place. Verilator clears a local page on every call, which
+  // costs 4 KiB of stores per byte accessed.
   function automatic void mem_touch(longint unsigned page);
-    page_t p;
+    /*verilator no_inline_task*/
     if (!mem_pages.exists(page)) begin
-      for (int i = 0; i < 4096; i++) p[i] = fill_byte({page, 12'h000} + i);
-      mem_pages[page] = p;
+      for (int i = 0; i < 4096; i++) mem_pages[page][i] = fill_byte({page, 12'h000} + i);
     end
   endfunction
 
   function automatic byte unsigned mem_rd8(longint unsigned addr);
+    /*verilator no_inline_task*/
     mem_touch(addr >> 12);
     return mem_pages[addr >> 12][addr[11:0]];
   endfunction
 
   function automatic void mem_wr8(longint unsigned addr, byte unsigned value);
+    /*verilator no_inline_task*/
     mem_touch(addr >> 12);
     mem_pages[addr >> 12][addr[11:0]] = value;
   endfunction
@@ -196,11 +199,9 @@ package tb_pkg;
 
   function automatic void media_wr8(int nsid, longint unsigned addr, byte unsigned value);
     longint unsigned key;
-    page_t p;
     key = (longint'(nsid & 'hFF) << 52) | (addr >> 12);
     if (!media_pages.exists(key)) begin
-      for (int i = 0; i < 4096; i++) p[i] = media_fill(nsid, {addr[63:12], 12'h000} + i);
-      media_pages[key] = p;
+      for (int i = 0; i < 4096; i++) media_pages[key][i] = media_fill(nsid, {addr[63:12], 12'h000} + i);
     end
     media_pages[key][addr[11:0]] = value;
   endfunction
@@ -499,6 +500,7 @@ package tb_pkg;
 
   // Check-table prediction of a media command
   function automatic void ref_media_predict(tb_cmd c);
+    /*verilator no_inline_task*/
     int fuse;
     int psdt;
     int nlb;

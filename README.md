@@ -45,10 +45,18 @@ coalescing. It is written in Verilog-2005 for one 333 MHz clock on ASAP7.
 - Round-robin SQ arbitration with an arbitration burst; up to four 64-byte
   entries per read, four reads outstanding.
 - CQ credit taken at fetch, so a full CQ stalls only its own SQs and holds no tags.
-- 128 commands in flight. Read, Write and Flush go to the FTL; every other
-  command goes to a firmware mailbox.
+- 128 commands in flight. Read, Write and Flush go to the FTL in no set order, and
+  a command that waits for a list slot, a list read or stream room never holds
+  back one that does not need it. Every other command goes to a firmware mailbox,
+  which never waits for media dispatch, and four tags stay free for admin
+  commands while media commands wait.
 - PRP1, PRP2 and chained PRP lists for 4 KiB pages, up to 128 KiB per command.
-- 256-bit AXI4 master: 16 data reads outstanding on one ID; data, completion and
+  Lists of up to three entries live in the command store, so 128 Reads of 16 KiB
+  can all be at the FTL; longer lists take one of 8 pool slots.
+- The block tracks the tags at the FTL and drops, with an event, any stream
+  packet or done that names another tag.
+- 256-bit AXI4 master: Write data reads on one ID, one chunk at a time so that a
+  held media stream never stops the shared read channel; data, completion and
   MSI-X writes on one write ID, so no completion passes its data.
 - 33 MSI-X vectors with masking, pending bits and coalescing by threshold and time.
 - Enable, shutdown and controller reset sequencing, with an abort handshake to
@@ -68,7 +76,7 @@ coalescing. It is written in Verilog-2005 for one 333 MHz clock on ASAP7.
 
 ## Building and testing
 
-The test command is `make check`, which runs `lint`, `elab`, `formal`, `mutants` and `test`.
+The test command is `make check`, which runs `lint`, `elab`, `formal`, `mutants`, `coverage` and `test`.
 Continuous integration calls it through `.ci/run`.
 
 | target | what it runs |
@@ -95,16 +103,19 @@ Makefile.
 | figure | target | measured | make target |
 |---|---|---|---|
 | throughput, 8 SQs on 4 CQs, 4 KiB Reads, 20,000 commands | at most 200 cycles per completion | 137.0 cycles (host memory always ready, read and B latency up to 20 cycles, zero-latency FTL) | `make test` (`top_perf_s1`) |
+| the same with a PCIe-like host (reads 250 to 350 cycles, B 80 to 120, 80% ready) | at most 200 cycles per completion | 168.5 cycles | `make test` (`top_perf_pcie_s1`) |
+| largest number of commands at the FTL, 128 Reads submitted | 128 for 16 KiB Reads | 4 KiB: 128, 16 KiB: 128, 64 KiB: 8, 128 KiB: 8 | `make test` (`top_dispatch_tags_*`) |
 | fetch latency, idle doorbell to first AR | at most 20 cycles | 16 cycles, worst of 50 | `make test` (`top_fetch_latency_idle_s1`) |
 | completion latency, done or last data B to CQ AW | at most 12 cycles | 12 cycles, worst of 50 | `make test` (`top_completion_latency_idle_s1`) |
-| flip-flops outside SRAM macros | at most 11,000 | 9,999 | `make synth` |
-| worst setup slack after synthesis, 333 MHz slow corner | 0 or more | +325 ps | `make synth` |
-| layout: setup and hold slack, router DRC | 0 or more, 0 | +1197 ps, +41.2 ps, 0 violations | `make pnr` |
+| flip-flops outside SRAM macros | at most 11,000 | 10,145 | `make synth` |
+| worst setup slack after synthesis, 333 MHz slow corner | 0 or more | +376 ps | `make synth` |
+| layout: setup and hold slack (hold repair margin 50 ps), router DRC | 0 or more, 0 | +1038 ps, +41.1 ps, 0 violations | `make pnr` |
 | netlists equal to the RTL | proved | synthesized and routed both proved | `make -C syn equiv-synth equiv-route` |
+| synthesized netlist, `four_slot` and reset from X | pass | both pass (405 checks from X) | `make -C syn netlist-test netlist-check` |
 | completion invariants at 4 CQ slots, 2 SQs, 4 tags | proved | proved unbounded by k-induction (depth 4, 9 and 10) | `make formal` |
 | mutants | every one killed or proved equivalent | 28 killed, 2 proved equivalent | `make mutants` |
-| line and branch coverage of the RTL | at least 90% each | 98.9% lines, 98.9% branches, every cover point reached (by hand, 35 minutes) | `make coverage` |
-| protocol models | no error within 5 minutes | ring 11.1 M states in 227 s, completion path 1.2 M states in 52 s | `make model` |
+| line and branch coverage of the RTL | at least 90% each | 99.1% lines, 99.0% branches (about 8 minutes on 8 cores) | `make coverage` |
+| protocol models | no error within 5 minutes | ring 6.0 M states in 57 s, completion path 3.7 M states in 81 s, 20 seeded faults found | `make model` |
 
 The known-issues list is `doc/known_issues.rst`. Layout is run on the whole
-design (about 42,600 cells after synthesis), not unit by unit.
+design (about 47,400 cells after synthesis), not unit by unit.
