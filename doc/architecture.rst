@@ -61,8 +61,10 @@ Interrupt unit         ``rnv_irq``                      MSI-X table 256 x 32 sin
 =====================  ===============================  ==========================================
 
 Shared pieces in ``rtl/common``: ``rnv_ram_sp`` and ``rnv_ram_1r1w`` (memory
-wrappers), ``rnv_fifo`` (synchronous FIFO), ``rnv_skid`` (skid buffer) and
-``rnv_rr_arb`` (round-robin arbiter).
+wrappers), ``rnv_fifo`` (synchronous FIFO), ``rnv_skid`` (skid buffer),
+``rnv_rr_arb`` (round-robin arbiter), ``rnv_find`` (lowest set bit of a vector, as a
+binary tree) and ``rnv_rr_find`` (the lowest set bit above the last pick, else the
+lowest, which the mailbox, the dispatch pick and H2M share).
 
 Internal interface rules
 ------------------------
@@ -308,7 +310,7 @@ else. Its head leaves whenever the release count is not zero and ``ctl_stop`` is
 low. A mailbox head sets its tag's mailbox pending bit as before. A media head sets
 the tag's two-bit dispatch state to plain, short list or long list. A pick stage
 takes the lowest eligible tag above the last pick, else the lowest eligible tag
-(two instances of the finder, as in the mailbox), and loads it into the empty
+(``rnv_rr_find``, as in the mailbox), and loads it into the empty
 ``disp_*`` register, clearing its state. Plain tags are always eligible, short
 lists while the tracker holds the list credit, long lists while ``prp_slot_free``
 is also high.

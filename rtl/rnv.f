@@ -5,6 +5,7 @@ rtl/common/rnv_rr_arb.v
 rtl/common/rnv_ram_sp.v
 rtl/common/rnv_ram_1r1w.v
 rtl/common/rnv_find.v
+rtl/common/rnv_rr_find.v
 rtl/rnv_axil_slave.v
 rtl/rnv_bar0_regs.v
 rtl/rnv_fw_regs.v

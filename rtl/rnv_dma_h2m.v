@@ -122,45 +122,20 @@ module rnv_dma_h2m (
 
     // Pick the next pending Write, the one whose done waits first
     wire                pend_any;
-    wire [   TAG_W-1:0] pend_first;
-    wire                pend_above_any;
-    wire [   TAG_W-1:0] pend_above_first;
-    wire [NUM_TAGS-1:0] above_mask;
+    wire [   TAG_W-1:0] pend_next;
 
-    genvar i;
-    generate
-        for (i = 0; i < NUM_TAGS; i = i + 1) begin : g_above
-            localparam [TAG_W-1:0] BIT_INDEX = i;
-
-            if (i == 0) begin : g_bottom
-                assign above_mask[i] = 1'b0;
-            end else begin : g_compare
-                assign above_mask[i] = (BIT_INDEX > last_pick_reg);
-            end
-        end
-    endgenerate
-
-    rnv_find #(
+    rnv_rr_find #(
         .N    (NUM_TAGS),
         .IDX_W(TAG_W)
     ) u_pend_find (
         .bits (pend_reg),
+        .last (last_pick_reg),
         .found(pend_any),
-        .index(pend_first)
-    );
-
-    rnv_find #(
-        .N    (NUM_TAGS),
-        .IDX_W(TAG_W)
-    ) u_pend_above_find (
-        .bits (pend_reg & above_mask),
-        .found(pend_above_any),
-        .index(pend_above_first)
+        .index(pend_next)
     );
 
     wire held_pending = m2h_held_valid && pend_reg[m2h_held_tag];
-    wire [TAG_W-1:0] pick = held_pending ? m2h_held_tag :
-                            pend_above_any ? pend_above_first : pend_first;
+    wire [TAG_W-1:0] pick = held_pending ? m2h_held_tag : pend_next;
     wire walk_load = pend_any && !walk_valid_reg && !ctl_stop;
 
     // Keep Writes pending until their walk starts

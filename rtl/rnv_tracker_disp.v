@@ -64,10 +64,7 @@ module rnv_tracker_disp #(
     /* verilator lint_on UNUSEDSIGNAL */
 
     wire pend_any;
-    wire [TAG_W-1:0] pend_first;
-    wire pend_above_any;
-    wire [TAG_W-1:0] pend_above_first;
-    wire [NUM_TAGS-1:0] above_mask;
+    wire [TAG_W-1:0] mbx_pick;
 
     wire [CLASS_W-1:0] push_kind = push_media ? push_class : KIND_MAILBOX;
 
@@ -92,7 +89,6 @@ module rnv_tracker_disp #(
     wire [NUM_TAGS-1:0] pend_clear = (mbx_state_reg == MBX_LOOKUP)
                                    ? (TAG_ONE << mbx_tag_reg) : {NUM_TAGS{1'b0}};
 
-    wire [TAG_W-1:0] mbx_pick = pend_above_any ? pend_above_first : pend_first;
 
     assign place_free  = head_pop;
     assign media_valid = head_pop && head_media;
@@ -148,37 +144,15 @@ module rnv_tracker_disp #(
         end
     end
 
-    // Mask tags at or below the last pick
-    genvar i;
-    generate
-        for (i = 0; i < NUM_TAGS; i = i + 1) begin : g_above
-            localparam [TAG_W-1:0] BIT_INDEX = i;
-
-            if (i == 0) begin : g_bottom
-                assign above_mask[i] = 1'b0;
-            end else begin : g_compare
-                assign above_mask[i] = (BIT_INDEX > mbx_last_reg);
-            end
-        end
-    endgenerate
-
     // Pick the next pending tag round robin
-    rnv_find #(
+    rnv_rr_find #(
         .N    (NUM_TAGS),
         .IDX_W(TAG_W)
     ) u_pend_find (
         .bits (pend_reg),
+        .last (mbx_last_reg),
         .found(pend_any),
-        .index(pend_first)
-    );
-
-    rnv_find #(
-        .N    (NUM_TAGS),
-        .IDX_W(TAG_W)
-    ) u_pend_above_find (
-        .bits (pend_reg & above_mask),
-        .found(pend_above_any),
-        .index(pend_above_first)
+        .index(mbx_pick)
     );
 
     // Look up the SQID and hold the mailbox until popped

@@ -38,10 +38,6 @@ module rnv_tracker_pick (
     reg media_waiting_reg;
 
     wire first_any;
-    wire [TAG_W-1:0] first_tag;
-    wire above_any;
-    wire [TAG_W-1:0] above_tag;
-    wire [NUM_TAGS-1:0] above_mask;
 
     // Split the state into classes
     wire [NUM_TAGS-1:0] plain_vec = state_low_reg & ~state_high_reg;
@@ -53,7 +49,7 @@ module rnv_tracker_pick (
     wire [NUM_TAGS-1:0] eligible = plain_vec | (list_credit_reg ? list_vec : {NUM_TAGS{1'b0}});
 
     // Search for the next candidate, round robin by tag
-    wire [TAG_W-1:0] search_tag = above_any ? above_tag : first_tag;
+    wire [TAG_W-1:0] search_tag;
 
     // Load the registered candidate into an empty disp register while it is still
     // eligible. The search and the load sit in different cycles to keep both short;
@@ -89,37 +85,15 @@ module rnv_tracker_pick (
         end
     end
 
-    // Mask tags at or below the last pick
-    genvar i;
-    generate
-        for (i = 0; i < NUM_TAGS; i = i + 1) begin : g_above
-            localparam [TAG_W-1:0] BIT_INDEX = i;
-
-            if (i == 0) begin : g_bottom
-                assign above_mask[i] = 1'b0;
-            end else begin : g_compare
-                assign above_mask[i] = (BIT_INDEX > last_pick_reg);
-            end
-        end
-    endgenerate
-
-    // Find the lowest eligible tag, and the lowest above the last pick
-    rnv_find #(
+    // Find the lowest eligible tag above the last pick, else the lowest
+    rnv_rr_find #(
         .N    (NUM_TAGS),
         .IDX_W(TAG_W)
-    ) u_first_find (
+    ) u_find (
         .bits (eligible),
+        .last (last_pick_reg),
         .found(first_any),
-        .index(first_tag)
-    );
-
-    rnv_find #(
-        .N    (NUM_TAGS),
-        .IDX_W(TAG_W)
-    ) u_above_find (
-        .bits (eligible & above_mask),
-        .found(above_any),
-        .index(above_tag)
+        .index(search_tag)
     );
 
     // Register the candidate

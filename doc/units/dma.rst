@@ -43,8 +43,8 @@ H2M pipeline
    last chunk.
 2. When the chunk walker is free, a pick loads it with the Write whose done M2H
    holds (``m2h_held_valid``, when that Write is pending), else with the lowest
-   pending tag above the last pick, else with the lowest pending tag. Two
-   ``rnv_find`` trees search the vector, and the result goes straight into the walk
+   pending tag above the last pick, else with the lowest pending tag. The shared
+   ``rnv_rr_find`` searches the vector, and the result goes straight into the walk
    register. The pick is made in the cycle after the previous Write's last chunk
    resolved, or in the first cycle a Write is pending, and never while ``ctl_stop``
    is high. The pending bit is cleared from the walk register one cycle later.

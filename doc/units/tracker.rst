@@ -19,7 +19,7 @@ module                   contents
 ``rnv_tracker_pick``     dispatch state of each tag, round-robin pick, ``disp_*``,
                          list credit
 ``rnv_tracker_creq``     fence FIFO, post and rejection holding registers, ``creq_*``
-``rnv_find``             lowest set bit of a vector, as a binary tree (common)
+``rnv_rr_find``          round-robin pick over a vector, two ``rnv_find`` trees (common)
 =======================  ================================================================
 
 Tags and reservations
@@ -227,8 +227,8 @@ read         register the SQID, raise ``mbx_valid``
 show         hold ``mbx_tag`` and ``mbx_sqid`` until ``mbx_pop``
 ===========  ===============================================================
 
-The pick uses two instances of the finder, one on the pending vector masked by
-the tags above the last pick. A pending tag therefore waits for at most 127 other
+The pick uses ``rnv_rr_find``, whose second tree searches the pending vector
+masked by the tags above the last pick. A pending tag therefore waits for at most 127 other
 presentations. Mailbox commands never wait for media dispatch, because the queue
 head leaves at once.
 

@@ -2,6 +2,7 @@
 rtl/common/rnv_fifo.v
 rtl/common/rnv_skid.v
 rtl/common/rnv_find.v
+rtl/common/rnv_rr_find.v
 rtl/rnv_dma_align.v
 rtl/rnv_dma_h2m.v
 rtl/rnv_dma_m2h.v

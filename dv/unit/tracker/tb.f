@@ -4,6 +4,7 @@ rtl/common/rnv_rr_arb.v
 rtl/common/rnv_ram_sp.v
 rtl/common/rnv_ram_1r1w.v
 rtl/common/rnv_find.v
+rtl/common/rnv_rr_find.v
 rtl/rnv_tracker_tags.v
 rtl/rnv_tracker_disp.v
 rtl/rnv_tracker_pick.v
