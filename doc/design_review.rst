@@ -6,7 +6,8 @@ cases through it: operations meeting on one queue, full queues, errors and reset
 in mid-operation, and the latency and area budgets. A second review of the plan
 added the rows marked S. The rework of media dispatch and PRP list storage was
 reviewed the same way before its RTL was written, by a reviewer who got only the
-specification and the reworked plan; its rows are marked D. Each row gives the failing case, its severity, the fix in
+specification and the reworked plan; its rows are marked D. Row P1 was found by a
+protocol model. Each row gives the failing case, its severity, the fix in
 the design and what covers it now: top-level tests by name, unit tests, proofs and
 the protocol models.
 
@@ -263,3 +264,11 @@ the protocol models.
      - minor
      - Accepted and listed in the known issues.
      - known issues
+   * - P1
+     - Found by the ring protocol model after the dispatch rework: an SQ fetch read
+       that failed on its second entry left its first entry in the dispatch queue
+       with no consume, and the next read's consume released that entry in place of
+       its own, so a command completed with an SQHD that did not cover it.
+     - critical
+     - A fetch read error stops the dispatch queue until the controller reset.
+     - ``fatal_fetch_two_reads``; ring model seeded fault ``release_after_fatal``

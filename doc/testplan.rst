@@ -36,14 +36,15 @@ host driver        Enables the controller, programs the MSI-X table, creates and
 write monitor      Sees every host write in arrival order. A CQ write must go to the next
                    slot of its CQ, to a slot the host has released (at most size - 1
                    entries unreleased), with P equal to the pass parity, SQID and CID of
-                   an outstanding command of an SQ on that CQ, DW1 zero, one beat and a
-                   16-byte strobe. A data write must fall inside the PRP range of an
-                   outstanding Read whose entry is not yet written. An MSI-X write must
-                   match a vector's address and data, must follow at least one entry of
-                   that vector since its last message or the one before, and must not
-                   come while the vector or the function is masked. No write may come
-                   once the host has read CSTS.RDY as 0. The dispatch tests also compare
-                   every Read data byte written with the media byte at its offset.
+                   an outstanding command of an SQ on that CQ, an SQHD that has passed
+                   the command's slot, DW1 zero, one beat and a 16-byte strobe. A data
+                   write must fall inside the PRP range of an outstanding Read whose
+                   entry is not yet written. An MSI-X write must match a vector's address
+                   and data, must follow at least one entry of that vector since its last
+                   message or the one before, and must not come while the vector or the
+                   function is masked. No write may come once the host has read CSTS.RDY
+                   as 0. The dispatch tests also compare every Read data byte written
+                   with the media byte at its offset.
 FTL model          Accepts media commands with random backpressure and checks each
                    against the reference model (opcode, NSID, SLBA, CDW12 to CDW15,
                    length, tag not busy). It streams Read chunks in random order,
@@ -441,6 +442,15 @@ fatal_errors              An SQ fetch read error, a CQ entry write error and an 
                           error in turn. Each sets CFS with one FATAL value (0, 1, 2), no
                           ID 0 read starts afterwards for I/O or admin doorbells, and CC.EN
                           1 to 0 clears CSTS.
+fatal_fetch_two_reads     SQ A has a fetch read of two entries in flight and SQ B a read of
+                          one entry behind it, with host read latency above 400 cycles. A's
+                          read answers SLVERR on its third beat, then (A and B swapped) on
+                          its fourth, and B's read is clean. Each round has a Read and an I/O
+                          mailbox command among the three entries. CFS must rise with one
+                          FATAL event of value 0, no media command may be offered and no
+                          mailbox command taken for any of the three entries, and a later
+                          doorbell starts no fetch. After CC.EN 1 to 0 CSTS reads 0, and Reads
+                          complete on both pairs once the controller is enabled again.
 fetch_latency_idle        50 single commands on an idle block, each on its own doorbell:
                           the first ID 0 AR must start within 20 cycles of the cycle in
                           which the doorbell's AW and W were both taken, for every command.

@@ -644,6 +644,17 @@ package tb_pkg;
       c = cmds[key_out[key]];
       check(c.state == 1, $sformatf("CQ%0d second completion for SQ%0d CID %0d", qid, sqid, cid));
       check(sq_cqid[sqid] == qid, $sformatf("completion of SQ%0d on CQ%0d, SQ maps to CQ%0d", sqid, qid, sq_cqid[sqid]));
+      // Place SQHD after the host's known head, which is never a full ring behind the doorbell, because the
+      // command's own slot may already have been refilled
+      if (sq_size[sqid] > 0) begin
+        int n;
+        longint unsigned head;
+        n = sq_size[sqid];
+        head = sq_head[sqid] + (int'(entry[79:64]) + n - int'(sq_head[sqid] % n)) % n;
+        check(head <= sq_db[sqid] && head > c.sq_abs,
+              $sformatf("CQ%0d entry of SQ%0d CID %0d at slot %0d carries SQHD %0d, which does not cover it (doorbell %0d)",
+                        qid, sqid, cid, c.sq_abs % n, entry[79:64], sq_db[sqid] % n));
+      end
       c.state = 2;
       c.cq_aw_cycle = first_cycle;
     end

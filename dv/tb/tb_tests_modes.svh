@@ -1077,6 +1077,199 @@
   endtask
 
   // ---------------------------------------------------------------
+  // fatal_fetch_two_reads: a fetch read error with a second SQ's read behind it
+  // ---------------------------------------------------------------
+  localparam int FATAL_READ_FLOOR = 400;
+
+  // Port observations while the case runs
+  bit fatal_watch;
+  longint unsigned fatal_ar_addr[$];
+  int fatal_ar_len[$];
+  int fatal_r_beats;
+  int fatal_r_errors;
+  int fatal_r_before_b;
+  int fatal_media_offers;
+  int fatal_media_first;
+
+  always @(posedge clk) begin
+    if (!rst && fatal_watch) begin
+      if (m_axi_arvalid && m_axi_arready && m_axi_arid == 2'd0) begin
+        fatal_ar_addr.push_back(m_axi_araddr);
+        fatal_ar_len.push_back(m_axi_arlen);
+        if (fatal_ar_addr.size() == 2) fatal_r_before_b = fatal_r_beats;
+      end
+      if (m_axi_rvalid && m_axi_rready && m_axi_rid == 2'd0) begin
+        fatal_r_beats++;
+        if (m_axi_rresp != 2'b00) fatal_r_errors++;
+      end
+      if (m_media_cmd_valid) begin
+        if (fatal_media_offers == 0) fatal_media_first = int'(m_media_cmd_cdw14);
+        fatal_media_offers++;
+      end
+    end
+  end
+
+  function automatic tb_cmd fatal_entry(int sqid, bit mailbox);
+    tb_cmd c;
+    if (!mailbox) return host_gen_io(sqid, 2, 4096, 0);
+    c = new_cmd(sqid, 8'h08);
+    c.dw[1] = 1;
+    c.fw_status = ST_BAD_OPCODE;
+    return c;
+  endfunction
+
+  task automatic fatal_wait_ar(input int count, input int limit);
+    /*verilator no_inline_task*/
+    longint unsigned t0;
+    t0 = cycle;
+    while (fatal_ar_addr.size() < count && cycle < t0 + limit) @(posedge clk);
+  endtask
+
+  // SQ A reads two entries and fails on error_beat (2 or 3), SQ B reads one entry behind it
+  task automatic fatal_two_reads_round(input int sq_a, input int sq_b, input bit a0_mailbox, input int error_beat);
+    /*verilator no_inline_task*/
+    tb_cmd a0;
+    tb_cmd a1;
+    tb_cmd b0;
+    tb_cmd late;
+    tb_cmd trapped[$];
+    longint unsigned error_addr;
+    longint unsigned t0;
+    bit [31:0] r;
+    bit ok;
+    int mbx_base;
+    int ftl_base;
+    string what;
+    what = $sformatf("SQ%0d error on beat %0d, SQ%0d behind", sq_a, error_beat, sq_b);
+
+    // Start from an idle block with short traffic on both pairs
+    create_pair(1, 32, 32, 1);
+    create_pair(2, 32, 32, 2);
+    traffic(16, 4096, 8);
+    modes_settle(300);
+    check(n_outstanding == 0, $sformatf("%s: %0d commands outstanding before the case", what, n_outstanding));
+    check(sq_tail[sq_a] % 32 != 31, $sformatf("%s: SQ%0d entries would wrap the ring", what, sq_a));
+    evt_fatal_q.delete();
+    mbx_base = u_fw.stat_mbx;
+    ftl_base = u_ftl.stat_cmds;
+
+    // Write the three entries and mark the failing beat
+    a0 = fatal_entry(sq_a, a0_mailbox);
+    a1 = fatal_entry(sq_a, 0);
+    b0 = fatal_entry(sq_b, !a0_mailbox);
+    host_submit(a0);
+    host_submit(a1);
+    host_submit(b0);
+    trapped = '{a0, a1, b0};
+    error_addr = sq_base[sq_a] + (a0.sq_abs % sq_size[sq_a]) * 64 + error_beat * 32;
+    rd_err_beat[error_addr] = 1;
+    $display("[%0d] fatal_fetch_two_reads: %s, error beat at 0x%0h", cycle, what, error_addr);
+
+    // Ring A, and ring B once A's read is out, so both reads are in flight
+    u_mem.lat_rd_floor = FATAL_READ_FLOOR;
+    fatal_ar_addr.delete();
+    fatal_ar_len.delete();
+    fatal_r_beats = 0;
+    fatal_r_errors = 0;
+    fatal_r_before_b = -1;
+    fatal_media_offers = 0;
+    fatal_watch = 1;
+    ring_sq(sq_a);
+    fatal_wait_ar(1, 200);
+    check(fatal_ar_addr.size() == 1, $sformatf("%s: %0d fetch reads after the SQ%0d doorbell, 1 expected", what,
+                                               fatal_ar_addr.size(), sq_a));
+    ring_sq(sq_b);
+    fatal_wait_ar(2, 200);
+    check(fatal_ar_addr.size() == 2, $sformatf("%s: %0d fetch reads after both doorbells, 2 expected", what, fatal_ar_addr.size()));
+    if (fatal_ar_addr.size() == 2) begin
+      check(fatal_ar_addr[0] == sq_base[sq_a] + (a0.sq_abs % sq_size[sq_a]) * 64 && fatal_ar_len[0] == 3,
+            $sformatf("%s: first fetch read 0x%0h of %0d beats, SQ%0d slot %0d with 4 beats expected", what, fatal_ar_addr[0],
+                      fatal_ar_len[0] + 1, sq_a, a0.sq_abs % sq_size[sq_a]));
+      check(fatal_ar_addr[1] == sq_base[sq_b] + (b0.sq_abs % sq_size[sq_b]) * 64 && fatal_ar_len[1] == 1,
+            $sformatf("%s: second fetch read 0x%0h of %0d beats, SQ%0d slot %0d with 2 beats expected", what, fatal_ar_addr[1],
+                      fatal_ar_len[1] + 1, sq_b, b0.sq_abs % sq_size[sq_b]));
+      check(fatal_r_before_b == 0, $sformatf("%s: %0d beats of the first read returned before the second read started", what,
+                                            fatal_r_before_b));
+    end
+
+    // Wait for both reads and for CSTS.CFS
+    t0 = cycle;
+    do begin
+      host_poll();
+      wait_cycles(10);
+      bar0_read(REG_CSTS, r);
+    end while ((!r[1] || fatal_r_beats < 6) && cycle < t0 + 3000);
+    check(r[1], $sformatf("%s: CSTS 0x%0h, CFS expected after the fetch read error", what, r));
+    check(fatal_r_beats == 6 && fatal_r_errors == 1, $sformatf("%s: %0d fetch beats with %0d errors, 6 with 1 expected", what,
+                                                              fatal_r_beats, fatal_r_errors));
+    $display("[%0d] fatal_fetch_two_reads: CFS set, both reads returned", cycle);
+
+    // A doorbell after the error must start no fetch
+    late = fatal_entry(sq_b, 0);
+    host_submit(late);
+    ring_sq(sq_b);
+
+    // Watch for anything dispatched from the reads
+    t0 = cycle;
+    while (cycle < t0 + 3000) begin
+      host_poll();
+      wait_cycles(10);
+    end
+    check(evt_fatal_q.size() == 1 && evt_fatal_q[0] == 0,
+          $sformatf("%s: %0d FATAL events, one with value 0 expected (first 0x%0h)", what, evt_fatal_q.size(),
+                    evt_fatal_q.size() > 0 ? evt_fatal_q[0] : -1));
+    check(fatal_ar_addr.size() == 2, $sformatf("%s: %0d fetch reads after CSTS.CFS", what, fatal_ar_addr.size() - 2));
+    check(fatal_media_offers == 0, $sformatf("%s: media command offered for %0d cycles, first CDW14 0x%0h", what,
+                                            fatal_media_offers, fatal_media_first));
+    check(u_ftl.stat_cmds == ftl_base, $sformatf("%s: %0d media commands reached the FTL", what, u_ftl.stat_cmds - ftl_base));
+    check(u_fw.stat_mbx == mbx_base, $sformatf("%s: %0d commands taken from the mailbox", what, u_fw.stat_mbx - mbx_base));
+    foreach (trapped[i])
+      check(!trapped[i].ftl_seen && !trapped[i].fw_seen && trapped[i].state == 1,
+            $sformatf("%s: SQ%0d CID %0d at slot %0d dispatched after the fetch error (FTL %0d, mailbox %0d, state %0d)",
+                      what, trapped[i].sqid, trapped[i].cid, trapped[i].sq_abs, trapped[i].ftl_seen, trapped[i].fw_seen,
+                      trapped[i].state));
+    fatal_watch = 0;
+
+    // Recover with CC.EN 1 to 0
+    rd_err_beat.delete();
+    u_mem.lat_rd_floor = 0;
+    host_disable(ok);
+    host_drop_all();
+    bar0_read(REG_CSTS, r);
+    check(r == 0, $sformatf("%s: CSTS 0x%0h after CC.EN 1 to 0, 0 expected", what, r));
+    host_enable(8, 8, ok);
+  endtask
+
+  task automatic test_fatal_fetch_two_reads();
+    /*verilator no_inline_task*/
+    bit ok;
+    tb_cmd c;
+    expect_fatal = 1;
+    start_models(8, 8, ok);
+    if (!ok) return;
+
+    // Fetch up to four entries a read, whatever the arbitration burst
+    cfg_ab = 7;
+    u_fw.reconfig_req = 1;
+    while (u_fw.reconfig_req) @(posedge clk);
+
+    fatal_two_reads_round(1, 2, 0, 2);
+    fatal_two_reads_round(2, 1, 1, 3);
+
+    // Both pairs serve Reads again
+    create_pair(1, 32, 32, 1);
+    create_pair(2, 32, 32, 2);
+    for (int q = 1; q <= 2; q++) begin
+      modes_one(q, 2, 4096, c);
+      check(c.state >= 3 && c.seen_dw3[31:17] == ST_OK, $sformatf("SQ%0d Read after recovery: state %0d status 0x%0h", q,
+                                                                 c.state, c.seen_dw3[31:17]));
+    end
+    traffic(30, 8192, 16);
+    $display("[%0d] fatal_fetch_two_reads: traffic after recovery done", cycle);
+    cfg_ab = 0;
+  endtask
+
+  // ---------------------------------------------------------------
   // fetch_latency_idle, completion_latency_idle: every command of the run
   // ---------------------------------------------------------------
   task automatic test_latency_idle(input bit fetch);
@@ -1307,6 +1500,7 @@
       "ctrl_reset_full":         test_ctrl_reset_full();
       "rst_mid_traffic":         test_rst_mid_traffic();
       "fatal_errors":            test_fatal_errors();
+      "fatal_fetch_two_reads":   test_fatal_fetch_two_reads();
       "fetch_latency_idle":      test_latency_idle(1);
       "completion_latency_idle": test_latency_idle(0);
       "perf_pcie":               test_perf_pcie();
