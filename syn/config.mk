@@ -15,7 +15,7 @@ RNV_MACROS = fakeram_256x64 fakeram7_256x256 fakeram7_256x32 fakeregfile_128x64
 export ADDITIONAL_LEFS  = $(foreach macro,$(RNV_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(RNV_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY  = fake.*
-export MACRO_PLACE_HALO = 5 5
+export MACRO_PLACE_HALO = 7 7
 
 # Corners, slow for setup and fast for hold
 export CORNER       = WC
