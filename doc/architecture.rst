@@ -358,5 +358,5 @@ SQ fetch            +1        admin reserve
 ==================  ========  ===================================================================
 
 The unit figures come from an open-tool generic synthesis of each unit. ``make
-synth`` of the whole design gives 10,145 flip-flops outside the macros, 146 more than
+synth`` of the whole design gives 10,146 flip-flops outside the macros, 147 more than
 before the rework, within the budget of 11,000. No memory is added.

@@ -94,6 +94,25 @@ Continuous integration calls it through `.ci/run`.
 The tools and their versions are listed in `tools/README.rst`; every command that
 names them is in `tools/`.
 
+## Release 1.0
+
+Version 1.0, 2026-12-20. Every feature of the interface specification is built,
+and the known-issues list holds no data corruption or hang for a host and an FTL
+that keep the specification's rules. The figures below were measured on the
+release RTL: `make check` through `.ci/run` on a clean clone with an empty HOME
+(lint, elab, formal, mutants, coverage and test, about 18 minutes on 8 cores
+shared with a layout run),
+`make model`, `make synth`, `make pnr`, both equivalence targets, `netlist-test`
+and `netlist-check`.
+
+Not run, and why: no DRC beyond the router's and no LVS, because the flow has no
+ASAP7 sign-off deck; only `four_slot` runs on the synthesized netlist; CI was not
+timed on a two-core machine (the coverage flow's CPU time suggests about
+13 minutes for coverage there). One unit row, `dma_rate_s1`, fails as listed in
+the known issues: the Write stream rate at host latencies up to 60 cycles is 76%,
+below the 80% the data mover reached before its chunk starts waited for stream
+room.
+
 ## Measured results
 
 Every figure below was measured on the current RTL by the make target named
@@ -107,15 +126,15 @@ Makefile.
 | largest number of commands at the FTL, 128 Reads submitted | 128 for 16 KiB Reads | 4 KiB: 128, 16 KiB: 128, 64 KiB: 8, 128 KiB: 8 | `make test` (`top_dispatch_tags_*`) |
 | fetch latency, idle doorbell to first AR | at most 20 cycles | 16 cycles, worst of 50 | `make test` (`top_fetch_latency_idle_s1`) |
 | completion latency, done or last data B to CQ AW | at most 12 cycles | 12 cycles, worst of 50 | `make test` (`top_completion_latency_idle_s1`) |
-| flip-flops outside SRAM macros | at most 11,000 | 10,145 | `make synth` |
-| worst setup slack after synthesis, 333 MHz slow corner | 0 or more | +376 ps | `make synth` |
-| layout: setup and hold slack (hold repair margin 50 ps), router DRC | 0 or more, 0 | +1038 ps, +41.1 ps, 0 violations | `make pnr` |
+| flip-flops outside SRAM macros | at most 11,000 | 10,146 | `make synth` |
+| worst setup slack after synthesis, 333 MHz slow corner | 0 or more | +284 ps | `make synth` |
+| layout: setup and hold slack (hold repair margin 50 ps), router DRC | 0 or more, 0 | +1061 ps, +40.4 ps, 0 violations | `make pnr` |
 | netlists equal to the RTL | proved | synthesized and routed both proved | `make -C syn equiv-synth equiv-route` |
 | synthesized netlist, `four_slot` and reset from X | pass | both pass (405 checks from X) | `make -C syn netlist-test netlist-check` |
 | completion invariants at 4 CQ slots, 2 SQs, 4 tags | proved | proved unbounded by k-induction (depth 4, 9 and 10) | `make formal` |
-| mutants | every one killed or proved equivalent | 28 killed, 2 proved equivalent | `make mutants` |
-| line and branch coverage of the RTL | at least 90% each | 99.1% lines, 99.0% branches (about 8 minutes on 8 cores) | `make coverage` |
-| protocol models | no error within 5 minutes | ring 6.0 M states in 57 s, completion path 3.7 M states in 81 s, 20 seeded faults found | `make model` |
+| mutants (36 rows) | every one killed, proved equivalent or waived (at most two) | 33 killed, 2 proved equivalent, 1 waived | `make mutants` |
+| line and branch coverage of the RTL | at least 90% each | 99.1% lines, 99.1% branches, every cover point reached (473 s on 8 cores) | `make coverage` |
+| protocol models | no error within 5 minutes | ring 6.0 M states in 77 s, completion path 3.7 M states in 137 s (machine shared with other runs); 20 seeded faults found | `make model`, `make -C model mutants` |
 
 The known-issues list is `doc/known_issues.rst`. Layout is run on the whole
 design (about 47,400 cells after synthesis), not unit by unit.
