@@ -61,7 +61,7 @@ Design weaknesses
   can belong to Writes queued behind the one H2M walk, and long Reads wait while
   M2H is idle. In ``random_multi`` seed 2 the drain took about 240,000 cycles,
   past the 200,000 that test allowed before the rework; its drain limit was raised
-  to 400,000 by a lead decision, the limit being a hang watchdog, not a target.
+  to 400,000, because that limit is a hang watchdog, not a target.
 * A done taken before the first beat of a packet of its own tag (in the same cycle,
   or earlier, or between two chunks) completes the command with the FTL's status,
   and the rest of its data is dropped as naming a tag not at the FTL. A done or
