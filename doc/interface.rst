@@ -46,6 +46,7 @@ port group                  dir   use
 ``m_axi_*``                       AXI4 master, 64-bit address, 256-bit data, 2-bit ID
 ``m_media_cmd_*``           out   media command (valid/ready)
 ``m_axis_h2m_*``            out   AXI4-Stream, Write data to the media buffer
+``h2m_credit``              in    pulse, the FTL grants room for one Write chunk
 ``s_axis_m2h_*``            in    AXI4-Stream, Read data from the media buffer
 ``s_media_done_*``          in    media done (valid/ready)
 ``media_abort_req``         out   level, asks the FTL to drop every tag
@@ -105,8 +106,10 @@ the FTL in no set order. A command that waits for something only some commands
 need (a PRP list read, a list slot, room on ``m_axis_h2m``) does not hold back a
 command that does not need it: a command with no PRP list passes one whose list is
 being read, a list of up to three entries passes one that waits for a list slot,
-and Reads pass Writes whose data waits on ``m_axis_h2m``. While
-``m_media_cmd_ready`` is low, fetch and the firmware mailbox go on.
+and Reads pass Writes whose data waits on ``m_axis_h2m``. Writes hold at most
+four of the eight list slots, so a Read with a long list never waits for a slot
+that a Write waiting for ``m_axis_h2m`` holds. While ``m_media_cmd_ready`` is low,
+fetch and the firmware mailbox go on.
 
 =========================  =====  ============================================
 signal                     width  meaning
@@ -122,24 +125,50 @@ signal                     width  meaning
 Data streams
 ~~~~~~~~~~~~
 
-A chunk is 4 KiB of command data counted from the command's first byte; the last
-chunk may be shorter, and is always a multiple of 32 bytes. One chunk is one
-packet: byte k of the chunk is in lane k mod 32 of beat k / 32, ``tid`` is the tag,
-``tuser[4:0]`` the chunk index, and ``tlast`` marks the chunk's last beat.
-Packets of different tags may interleave only at packet boundaries, and one tag's
-chunks may come in any order. A packet, once started, is always finished.
+Command data is cut into chunks on the namespace's 4 KiB units. The command's
+first unit is u0 = SLBA >> (12 - LBADS), and chunk k is the part of its data
+inside unit u0 + k. The first chunk starts at byte offset
+(SLBA mod 2^(12 - LBADS)) << LBADS of its unit, and the last chunk ends where the
+data ends, so both can be shorter than 4 KiB. Every chunk is a multiple of 512
+bytes, and a command of up to 128 KiB has up to 33 chunks (indexes 0 to 32). With
+LBADS = 12 every chunk is 4 KiB and chunk k starts at command byte 4,096 x k.
+
+One chunk is one packet. Byte 0 of the packet is the chunk's first data byte, and
+byte k is in lane k mod 32 of beat k / 32. ``tid`` is the tag, ``tuser[5:0]`` the
+chunk index, and ``tlast`` marks the chunk's last beat. Packets of different tags
+may interleave only at packet boundaries, and one tag's chunks may come in any
+order. A packet, once started, is always finished.
+
+=========================  =====  ================================================
+signal                     width  meaning
+=========================  =====  ================================================
+``m_axis_h2m_tdata``       256    Write data
+``m_axis_h2m_tid``         7      tag
+``m_axis_h2m_tuser``       7      chunk index 5:0, flag 6 (valid with ``tlast``)
+``h2m_credit``             1      one cycle high grants one credit
+``s_axis_m2h_tdata``       256    Read data
+``s_axis_m2h_tid``         7      tag
+``s_axis_m2h_tuser``       6      chunk index
+=========================  =====  ================================================
+
+Write data moves on credits. The FTL raises ``h2m_credit`` for one cycle each
+time it has reserved room for one more whole chunk, of whatever tag and length.
+The block starts the host reads of a chunk only with a credit in hand, and a
+started chunk uses its credit and always ends as one packet. The FTL may have at
+most 32 credits outstanding (granted, and not yet used by a packet whose first
+beat it has accepted). Credits describe the FTL's buffer room, so only ``rst``
+clears them, on both sides, to 0. A controller reset and a media abort leave them
+as they are, and a credit granted during either counts.
 
 On ``m_axis_h2m`` the block sends each Write's chunks in order, after the FTL
 accepted the Write's media command. Writes are sent in no set order, except that
 once the block holds a Write's done, H2M starts that Write after the Write in
-progress and at most three more that it had already chosen. The host read channel is shared
-with SQ fetches and list reads, so H2M starts the host reads of a chunk only when
-no other chunk of its own is started and unsent, and only in a cycle where
-``m_axis_h2m_tready`` is high while ``tvalid`` is low. Having shown ``tready`` so,
-the FTL must accept the next packet whole, with ``tready`` low for at most 16
-cycles at a time. Between packets the FTL may hold ``tready`` low for as long as it
-needs.
-``tuser[5]`` is valid on the ``tlast`` beat and flags a chunk that must not be
+progress and at most three more that it had already chosen. The host read channel
+is shared with SQ fetches and list reads, and the block keeps up to 16 data reads
+outstanding. Every packet was credited, so the FTL must take each beat offered on
+``m_axis_h2m`` with ``tready`` low for at most 16 cycles at a time, inside a packet
+and between packets alike. Packets leave in the order their chunks started.
+``tuser[6]`` is valid on the ``tlast`` beat and flags a chunk that must not be
 stored: a host read of it returned an error, or it was finished with filler during
 a controller reset. The FTL discards a flagged chunk and keeps the old data for
 those blocks. A chunk finished with filler has its full beat count. Each byte of
@@ -172,7 +201,10 @@ The block raises ``media_abort_req`` in a controller reset. The FTL finishes any
 packet in progress on both streams, keeps accepting ``m_axis_h2m`` until the
 block's packet in progress ends, drops every tag and raises ``media_abort_ack``.
 The block then lowers the request, and the FTL lowers the acknowledge. Dones that
-arrive during the abort are accepted and discarded.
+arrive during the abort are accepted and discarded. Credits are not part of the
+abort. A Write chunk whose reads were started before the request still arrives as
+one packet (with filler if its reads were stopped), and the FTL accepts it with
+``tready`` low for at most 16 cycles at a time, discards it and frees its room.
 
 A media command that was already offered when the request rose stays offered until
 the FTL takes it, because a valid is never withdrawn; the FTL drops it with the
@@ -279,8 +311,9 @@ fatal error            CSTS.CFS = 1, fetch stops, event 6. After a fetch read
                        the failed read left entries that no consume covers.
                        The host recovers with CC.EN 1 to 0.
 ``rst``                Every register returns to its reset value; MSI-X mask bits
-                       are 1; nothing is in flight. The AXI bridge, the FTL and
-                       firmware are reset with the block.
+                       are 1; nothing is in flight; no H2M credit is held. The
+                       AXI bridge, the FTL and firmware are reset with the
+                       block.
 =====================  =======================================================
 
 The fatal errors are: an error response to an SQ fetch read, to a CQ entry
@@ -530,4 +563,7 @@ media command transfer and a done or        the tag is at the FTL from the cycle
 packet of the same tag                      transfer; a done or first beat before that is
                                             dropped
 done and a packet of its tag in progress    the done waits until the packet's last beat
+credit and the start of a chunk in one      the start uses a credit held before that cycle;
+cycle                                       the new credit counts from the next cycle
+credit and a controller reset or abort      the credit counts; only ``rst`` clears credits
 ==========================================  ====================================================

@@ -95,6 +95,7 @@ module rnv_top (
     output wire [`RNV_TAG_W-1:0]            m_axis_h2m_tid,
     output wire [`RNV_CHUNK_W:0]            m_axis_h2m_tuser,
     output wire                             m_axis_h2m_tlast,
+    input  wire                             h2m_credit,
 
     // Read data from the media buffer
     input  wire                             s_axis_m2h_tvalid,

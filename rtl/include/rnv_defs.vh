@@ -45,13 +45,18 @@
 `define RNV_CID_W        16
 `define RNV_OPC_W        8
 `define RNV_LEN_W        18
-`define RNV_CHUNK_W      5
+`define RNV_CHUNK_W      6
 `define RNV_SEG_LEN_W    13
 `define RNV_STATUS_W     15
 `define RNV_SLOT_W       3
 `define RNV_NUM_SLOTS    8
 `define RNV_LIST_ENTRIES 32
 `define RNV_MDTS_BYTES   131072
+`define RNV_MAX_CHUNKS   33
+`define RNV_H2M_CREDITS  32
+`define RNV_CREDIT_W     6
+`define RNV_H2M_READS    16
+`define RNV_WRITE_SLOTS  4
 
 // MSI-X
 `define RNV_NUM_VEC      33
