@@ -153,12 +153,17 @@ signal                     width  meaning
 
 Write data moves on credits. The FTL raises ``h2m_credit`` for one cycle each
 time it has reserved room for one more whole chunk, of whatever tag and length.
-The block starts the host reads of a chunk only with a credit in hand, and a
-started chunk uses its credit and always ends as one packet. The FTL may have at
+The block starts the host reads of a chunk only with a credit in hand. A chunk
+is started, and uses its credit, when its first host read is accepted on
+``m_axi``, and a started chunk always ends as one packet. The FTL may have at
 most 32 credits outstanding (granted, and not yet used by a packet whose first
 beat it has accepted). Credits describe the FTL's buffer room, so only ``rst``
 clears them, on both sides, to 0. A controller reset and a media abort leave them
-as they are, and a credit granted during either counts.
+as they are, and a credit granted during either counts. The FTL grants credits as
+its room allows, never waiting for a done to be accepted or for ``s_axis_m2h``,
+because a held Write done closes the done port until that Write's last chunk has
+been sent. The remaining chunks of a Write that the FTL has failed are credited,
+accepted and discarded like any other.
 
 On ``m_axis_h2m`` the block sends each Write's chunks in order, after the FTL
 accepted the Write's media command. Writes are sent in no set order, except that
@@ -198,13 +203,14 @@ Media abort
 ~~~~~~~~~~~
 
 The block raises ``media_abort_req`` in a controller reset. The FTL finishes any
-packet in progress on both streams, keeps accepting ``m_axis_h2m`` until the
-block's packet in progress ends, drops every tag and raises ``media_abort_ack``.
+packet in progress on ``s_axis_m2h``, drops every tag and raises
+``media_abort_ack``. It takes ``m_axis_h2m`` under the 16-cycle rule at all times,
+before, during and after the abort, because every started chunk still arrives as
+a packet.
 The block then lowers the request, and the FTL lowers the acknowledge. Dones that
 arrive during the abort are accepted and discarded. Credits are not part of the
-abort. A Write chunk whose reads were started before the request still arrives as
-one packet (with filler if its reads were stopped), and the FTL accepts it with
-``tready`` low for at most 16 cycles at a time, discards it and frees its room.
+abort. The FTL discards each packet of a dropped tag, whether it carries filler or
+host data, and frees its room.
 
 A media command that was already offered when the request rose stays offered until
 the FTL takes it, because a valid is never withdrawn; the FTL drops it with the
