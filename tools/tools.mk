@@ -5,10 +5,12 @@
 SIM_TEMPLATE ?= poppy sim -f {filelist} --top {top} --seed {seed} --cache {build}/cache {plusargs}
 SIM_BUILD_TEMPLATE ?= poppy elab -f {filelist} --top {top}
 SIM_RANDOM_INIT ?= --two-state=random:{seed} --two-state-module rnv_top
+SIM_RANDOM_INIT_FTL ?= --two-state=random:{seed} --two-state-module rnv_ftl_top
 SIM_NETLIST_FLAGS ?= -nospecify
 
 # Structural check of the whole design
 ELAB_CMD ?= gatesyn lint --top rnv_top --rules chip --no-latches --portable
+ELAB_FTL_CMD ?= gatesyn lint --top rnv_ftl_top --rules chip --no-latches --portable
 
 # Synthesis, timing and flop count
 SYNTH_TOOL ?= gatesyn
