@@ -570,6 +570,17 @@ module rnv_ftl_top (
     wire                                               vic_req_named;
     wire [`RNV_FTL_SB_W-1:0]                           vic_req_sb;
     wire [`RNV_FTL_VPC_W-1:0]                          vic_req_room;
+    wire [`RNV_FTL_FREE_UNITS_W-1:0]                   free_units;
+    wire [`RNV_FTL_VPC_W-1:0]                          gc_stream_room;
+
+    // Map-unit re-placement
+    wire                                               mrp_req_valid;
+    wire                                               mrp_req_ready;
+    wire [`RNV_FTL_SEG_W-1:0]                          mrp_req_seg;
+    wire [`RNV_FTL_PPN_W-1:0]                          mrp_req_old;
+    wire [`RNV_FTL_PPN_W-1:0]                          mrp_req_new;
+    wire                                               mrp_rsp_valid;
+    wire                                               mrp_rsp_ok;
     wire                                               vic_rsp_valid;
     wire                                               vic_rsp_found;
     wire [`RNV_FTL_SB_W-1:0]                           vic_rsp_sb;
@@ -1135,6 +1146,14 @@ module rnv_ftl_top (
         .dirty_valid      (dirty_valid),
         .dirty_frame      (dirty_frame),
         .seq_take         (seq_take),
+        .map_seq          (map_seq),
+        .mrp_req_valid    (mrp_req_valid),
+        .mrp_req_ready    (mrp_req_ready),
+        .mrp_req_seg      (mrp_req_seg),
+        .mrp_req_old      (mrp_req_old),
+        .mrp_req_new      (mrp_req_new),
+        .mrp_rsp_valid    (mrp_rsp_valid),
+        .mrp_rsp_ok       (mrp_rsp_ok),
         .mcm_req_valid    (mcm_req_valid),
         .mcm_req_ready    (mcm_req_ready),
         .mcm_req_cmd      (mcm_req_cmd),
@@ -1261,7 +1280,15 @@ module rnv_ftl_top (
         .pg_done_status     (pg_done_status),
         .meta_rd_valid      (meta_rd_valid),
         .meta_rd_slot       (meta_rd_slot),
-        .meta_rd_data       (meta_rd_data)
+        .meta_rd_data       (meta_rd_data),
+        .gc_stream_room     (gc_stream_room),
+        .mrp_req_valid      (mrp_req_valid),
+        .mrp_req_ready      (mrp_req_ready),
+        .mrp_req_seg        (mrp_req_seg),
+        .mrp_req_old        (mrp_req_old),
+        .mrp_req_new        (mrp_req_new),
+        .mrp_rsp_valid      (mrp_rsp_valid),
+        .mrp_rsp_ok         (mrp_rsp_ok)
     );
 
     // Flash scheduler
@@ -1389,6 +1416,7 @@ module rnv_ftl_top (
         .free_push_ready  (free_push_ready),
         .free_push_sb     (free_push_sb),
         .free_count       (free_count),
+        .free_units       (free_units),
         .vic_req_valid    (vic_req_valid),
         .vic_req_ready    (vic_req_ready),
         .vic_req_named    (vic_req_named),
@@ -1495,6 +1523,8 @@ module rnv_ftl_top (
         .grel_valid         (grel_valid),
         .grel_slot          (grel_slot),
         .free_count         (free_count),
+        .free_units         (free_units),
+        .gc_stream_room     (gc_stream_room),
         .gcop_req_valid     (gcop_req_valid),
         .gcop_req_ready     (gcop_req_ready),
         .gcop_req_cmd       (gcop_req_cmd),

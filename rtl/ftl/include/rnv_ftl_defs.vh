@@ -58,6 +58,7 @@
 `define RNV_FTL_PPN_PAGE_LSB    (`RNV_FTL_UNIT_W + `RNV_FTL_DIE_W)
 `define RNV_FTL_PPN_SB_LSB      (`RNV_FTL_UNIT_W + `RNV_FTL_DIE_W + `RNV_FTL_PAGE_W)
 `define RNV_FTL_VPC_W           (`RNV_FTL_PAGE_W + `RNV_FTL_DIE_W + `RNV_FTL_UNIT_W + 1)
+`define RNV_FTL_FREE_UNITS_W    (`RNV_FTL_PPN_W + 1)
 `define RNV_FTL_ERASE_CNT_W     16
 
 // Map entry: a PPN in the low bits with the top bits 0, or a reserved value
