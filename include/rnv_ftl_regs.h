@@ -32,6 +32,7 @@
 #define RNV_FTL_ROP_COUNT           0x084u
 #define RNV_FTL_ROP_CMD             0x088u
 #define RNV_FTL_ROP_STATUS          0x08Cu
+#define RNV_FTL_ROP_SEQ             0x090u
 #define RNV_FTL_GCOP_ADDR_LO        0x0A0u
 #define RNV_FTL_GCOP_ADDR_HI        0x0A4u
 #define RNV_FTL_GCOP_TARGET         0x0A8u

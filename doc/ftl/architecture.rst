@@ -98,28 +98,29 @@ unit              memory                            macros
 
 Valid bits, states, pin counts, lock LPNs and everything compared in parallel stay
 in flip-flops. The budget is 12,000 flip-flops outside the macros for the whole
-FTL. Each unit starts from the allocation below, which leaves 400 in hand; a
+FTL. Each unit starts from the allocation below, which leaves 100 in hand; a
 designer who needs more records the change and what pays for it.
 
 ==========  ==========
 unit        flip-flops
 ==========  ==========
-``regs``    1,600
-``cmd``     1,600
-``hdata``   1,100
+``regs``    1,300
+``cmd``     1,400
+``hdata``   1,600
 ``buf``     1,000
-``map``     1,700
+``map``     1,500
 ``mcache``  700
 ``alloc``   1,200
-``fsched``  1,300
+``fsched``  1,800
 ``blk``     500
 ``gc``      900
-total       11,600
+total       11,900
 ==========  ==========
 
 A 256-bit register costs 256 flip-flops, so data paths keep at most two beat
-registers per direction and leave the rest to the fixed read latency of the
-buffer.
+registers per direction, except that the M2H path of ``hdata`` and the program
+data path of ``fsched`` each have a 4-beat queue, which covers the buffer's
+2-cycle read latency at one beat a cycle.
 
 Names and encodings
 -------------------
@@ -217,7 +218,7 @@ signal           width  to                            meaning
 ``mcache_idle``  1      regs                          no load, write-back or flush-all in flight
 ``alloc_idle``   1      regs                          no open position waiting and no page queued
 ``fsched_idle``  1      regs                          no flash operation outstanding
-``map_seq``      48     regs                          the next sequence number
+``map_seq``      48     regs, mcache                  the next sequence number
 ``map_fatal``    1      regs, cmd, gc, mcache, alloc  level: map memory returned an error response
 ``read_only``    1      regs, cmd                     level: no reclaimable space; Writes fail
 ===============  =====  ============================  ============================================
@@ -283,8 +284,11 @@ Map operations (``hm`` from cmd, ``gm`` from gc, ``am`` from alloc, to map)
     is locked waits; operations on other LPNs pass it, and ``LOOKUP`` never waits
     for a lock. The engine holds at most 16 operations, parked ones included, and
     keeps two of them free for each of ``gm`` and ``am``, so relocation and
-    re-placement never queue behind host operations. ``cmd`` has at most 15 locks
-    from ``LOOKUP_LOCK`` at a time. When ``map_fatal`` is high every operation is
+    re-placement never queue behind host operations. A ``LOOKUP_LOCK`` keeps its
+    entry while its lock is held, and ``XCHG_HELD`` and ``UNLOCK`` name the held
+    lock by LPN and reuse that entry, so they are taken even when every other entry
+    is in use. ``cmd`` has at most 8 locking operations (``LOOKUP_LOCK`` or
+    ``EXCHANGE``, waiting or held) on ``hm`` at a time. When ``map_fatal`` is high every operation is
     still answered, and a response given while it is high means failure.
 
 ================  =====  ====  ===========================================
@@ -858,7 +862,12 @@ locks (``slock``): the segment being loaded and the one whose frame is being
 written back or relocated. While a lock is held the map engine starts no operation
 on that segment and drops any on-chip copy of its directory entry; ``slock_busy``
 stays high until every operation that started on the segment before the lock rose
-has finished. All directory and frame-table writes are made by the map cache under
+has finished, a held LPN lock on the segment included. ``XCHG_HELD`` and
+``UNLOCK`` pass a segment lock. The map cache locks the next frame's segment in
+FIFO order at once and waits on ``slock_busy``; it never passes a frame over. The
+two locks never name one segment. Under a load lock the map cache reads the
+directory entry again and drops the miss when the segment is already cached, so a
+segment is loaded once however many operations missed on it. All directory and frame-table writes are made by the map cache under
 its lock, through ``mcm``, so the map engine's directory reads never race them.
 The map cache takes its slot, and for a dirty frame its map-stream PPN, before it
 locks a segment. If a frame that was clean when chosen is dirty once locked, the
@@ -867,7 +876,25 @@ When a lock falls, parked operations on the segment start again. ``dirty`` marks
 a frame whose entry write landed; the dirty bits live in the map cache. A segment
 whose newest copy sits in a map-stream page that is not yet programmed is loaded
 only after a map flush on ``mfl``. ``seq_take`` takes ``map_seq`` for a map-stream
-unit.
+unit: the unit gets the value of ``map_seq`` in that cycle, and an entry write in
+the same cycle gets the next number.
+
+``mrp`` re-places a map unit after a failed map-stream program. The allocator has
+already taken the new PPN. Under the segment lock the map cache replaces the
+segment's flash copy (directory entry, or the frame's clean copy) when it is
+``mrp_req_old`` and answers ``mrp_rsp_ok``; otherwise the position is a pad.
+
+=================  =====  ======  ==============================================================================
+signal             width  from    meaning
+=================  =====  ======  ==============================================================================
+``mrp_req_valid``  1      alloc   handshake: re-place a map unit
+``mrp_req_ready``  1      mcache  handshake
+``mrp_req_seg``    18     alloc   segment named by the unit
+``mrp_req_old``    28     alloc   PPN whose program failed
+``mrp_req_new``    28     alloc   PPN taken for the unit
+``mrp_rsp_valid``  1      mcache  pulse, in request order
+``mrp_rsp_ok``     1      mcache  the flash copy was replaced; else the position is a pad
+=================  =====  ======  ==============================================================================
 
 =================  =====  ======  ==============================================================================
 signal             width  from    meaning
@@ -949,6 +976,10 @@ signal                width  to        meaning
 ``free_push_ready``   1      regs      handshake
 ``free_push_sb``      10     blk       superblock
 ``free_count``        11     regs, gc  superblocks in the free FIFO
+``free_units``        29     gc        units of every superblock in the free FIFO,
+                                        a running sum kept on push and pop
+``gc_stream_room``    19     gc        from alloc: units left in the GC stream's open
+                                        superblock, 0 when none is open
 ``gcop_req_valid``    1      gc        handshake: relocate, release or raw operation
 ``gcop_req_ready``    1      regs      handshake
 ``gcop_req_cmd``      3      gc        RNV_FTL_GCOP_* code

@@ -85,8 +85,11 @@ only when it has reserved buffer room for one whole chunk. The host interface
 starts a chunk's host reads only with a credit in hand, and every chunk it starts
 ends as one packet. At most 32 credits are outstanding (granted, and the packet
 they pay for not yet begun). Both sides clear the count on ``rst`` only; a
-controller reset and a media abort leave it unchanged. The FTL accepts a packet
-with ``s_axis_h2m_tready`` low for at most 16 cycles at a time.
+controller reset and a media abort leave it unchanged. The FTL takes every beat
+offered on ``s_axis_h2m`` with ``s_axis_h2m_tready`` low for at most 16 cycles at
+a time, inside and between packets. It grants credits as its room allows and never
+waits for a done to be accepted or for ``m_axis_m2h`` to do so, because the host
+interface holds a Write's done until that Write's last chunk has been sent.
 
 Command checks
 ~~~~~~~~~~~~~~
@@ -166,11 +169,15 @@ before its done, with zeros where the data is lost.
 Abort
 ~~~~~
 
-On ``media_abort_req`` the FTL finishes any packet in progress on both streams,
-keeps accepting H2M data until the host interface's packet in progress ends,
-drops every tag, discards data that later arrives for a dropped Read, pads every
-page position a dropped Write holds but has not written to the map, and raises
-``media_abort_ack``. Units already written to the map stay and are programmed.
+On ``media_abort_req`` the FTL finishes any packet in progress on
+``m_axis_m2h``, drops every tag, discards flash data that later arrives for a
+dropped Read, pads every page position a dropped Write holds but has not written to
+the map (once the position's merge read or fill has finished), and raises
+``media_abort_ack``. It takes ``s_axis_h2m`` under the 16-cycle rule before,
+during and after the abort, and discards every packet of a dropped tag. While the
+request is high ``s_media_cmd_ready`` is high whatever ENABLE and PAUSE say, a
+command taken then is dropped with no done, and the acknowledge rises only while
+no command is offered. Units already written to the map stay and are programmed.
 Flash and map operations in flight finish inside the FTL, cut off from their
 tags. Credits are kept. The FTL lowers the acknowledge after the request falls.
 
@@ -294,7 +301,11 @@ the directory, replacing each frame entry by the clean copy in that frame's
 frame-table entry.
 
 The cache takes frames for new segments in FIFO order, writing a dirty frame back
-first, and passes over a frame whose segment has an operation in flight.
+first. It locks the next frame's segment at once and waits until every operation
+already in flight on that segment has finished (a held LPN lock counts as in
+flight), while new operations on the segment wait for the lock to fall. A segment
+is loaded once however many operations miss on it, and no segment is loaded and
+written back or relocated at the same time.
 
 Firmware registers
 ------------------
@@ -339,6 +350,8 @@ offset   name             acc   fields
 0x084    ROP_COUNT        RW    number of LPNs 28:0
 0x088    ROP_CMD          WO    op 1:0 (1 unmap, 2 mark uncorrectable) starts it
 0x08C    ROP_STATUS       RO    BUSY 0, REFUSED 1, FAILED 2
+0x090    ROP_SEQ          RO    64-bit, bits 47:0: sequence number taken by the last range
+                                operation that ended (0 after reset)
 0x0A0    GCOP_ADDR        RW    64-bit raw buffer address, bits 11:0 read 0
 0x0A8    GCOP_TARGET      RW    a PPN: unit 1:0, die 5:2, page 17:6, superblock 27:18
 0x0AC    GCOP_UNITS       RW    units of a raw program 3:0
@@ -394,6 +407,8 @@ before clearing ENABLE.
 
 PAUSE stops new media commands (``s_media_cmd_ready`` stays low) and new victims.
 Credits, data of accepted commands, flash work and the current victim carry on.
+Once no host or GC unit waits for a position, the open pages of every stream are
+padded and programmed, so that the FTL can become idle whatever IDLE_TIME is.
 FTL_STATUS.PAUSED is 1 when PAUSE is set and every unit is idle.
 
 Garbage collection
@@ -402,7 +417,9 @@ Garbage collection
 GC starts when the free count is at or below GC_WM0.START and runs until it is
 above GC_WM0.STOP. The victim is a superblock of the lowest non-empty bucket, bucket =
 min(VPC >> BUCKET_SHIFT, 31), whose VPC fits the room the GC and map streams
-hold. A data unit is moved when the map still names its PPN, and a map unit when
+hold. That room is the units left in the GC stream's open superblock plus the
+units of every superblock in the free FIFO, less one whole superblock held for
+the map stream. A data unit is moved when the map still names its PPN, and a map unit when
 the directory or its frame's clean copy does. Moved units take new sequence
 numbers. When the VPC reaches zero the scan stops, the GC and map streams are
 programmed, the victim's blocks are erased, its erase count rises by one, and it
@@ -415,7 +432,8 @@ place only when the accumulator holds at least V, which it then subtracts. The
 host stream never takes a superblock while the free count is at or below
 GC_WM1.RESERVE. RESERVE must cover one victim's relocation and the map
 write-backs it can cause. When the best victim has no invalid unit and the free
-count is at the reserve, the FTL becomes read-only, logs READ_ONLY and fails
+count is at the reserve, or when no victim fits the room and the free count is
+at the reserve, the FTL becomes read-only, logs READ_ONLY and fails
 Writes until the free count rises above the reserve again.
 
 A unit of a victim that reads uncorrectable with good metadata has its map entry
@@ -423,7 +441,7 @@ changed to UNCORRECTABLE (event GC_UNCORR). A unit that loses its metadata canno
 be placed: it is skipped with event META_LOST naming its PPN. If the VPC is not
 zero at the end of the scan, the victim is parked (event VPC_LEFT) and GC goes on
 with another victim. Firmware finds the LPN, marks it uncorrectable with a range
-operation and releases the victim with GCOP release.
+operation and releases the victim with GCOP release, which erases it.
 
 Range operations
 ~~~~~~~~~~~~~~~~
@@ -432,10 +450,13 @@ ROP_CMD unmaps (writes UNMAPPED) or marks uncorrectable (writes UNCORRECTABLE)
 ROP_COUNT LPNs from ROP_LPN, while host commands go on. A write of ROP_CMD while
 BUSY is ignored. A range with ROP_COUNT 0 or past CAPACITY is refused at once
 (REFUSED). After a map memory error the operation ends with FAILED. ROP_DONE is
-set when the operation ends. Range operations write nothing to flash, so firmware
-must log each one with the SEQ value read after ROP_DONE; at rebuild an entry of
-the log applies to an LPN unless a copy of it has a sequence number at or above
-the logged value.
+set when the operation ends, and the operation takes one sequence number at its
+end, which ROP_SEQ then shows. A host Write that reaches an LPN of the active range
+waits until the operation ends, so every Write into the range is ordered before
+or after it by sequence number. Range operations write nothing to flash, so
+firmware must log each one with its ROP_SEQ value. At rebuild an entry of the log
+applies to an LPN unless a copy of it has a sequence number above the logged
+value.
 
 GC and raw operations
 ~~~~~~~~~~~~~~~~~~~~~
@@ -449,7 +470,9 @@ operation       action
 ==============  ========================================================================
 relocate        collect the CLOSED superblock at GCOP_TARGET next, as the victim after
                 the current one, whatever the watermarks
-release         return the PARKED superblock at GCOP_TARGET to its bucket
+release         erase the PARKED superblock at GCOP_TARGET and return it to the
+                free FIFO, whatever its VPC, because firmware has decided that its
+                remaining units are dead
 raw read        read the unit at GCOP_TARGET into GCOP_ADDR; DSTAT, MSTAT and
                 GCOP_META give its status and metadata
 raw program     program the page at GCOP_TARGET (unit field ignored), units in
