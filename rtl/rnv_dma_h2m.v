@@ -8,6 +8,7 @@ module rnv_dma_h2m (
     input  wire                      ctl_stop,
     input  wire                      h2m_cmd_valid,
     input  wire [    `RNV_TAG_W-1:0] h2m_cmd_tag,
+    input  wire                      h2m_credit,
     input  wire                      m2h_held_valid,
     input  wire [    `RNV_TAG_W-1:0] m2h_held_tag,
     output wire                      h2m_res_req_valid,
@@ -47,24 +48,25 @@ module rnv_dma_h2m (
     localparam CHUNK_W = `RNV_CHUNK_W;
     localparam DATA_W = `RNV_DATA_W;
     localparam AXI_LEN_W = `RNV_AXI_LEN_W;
+    localparam CREDIT_W = `RNV_CREDIT_W;
     localparam BEAT_ADDR_W = `RNV_ADDR_W - 5;
     localparam SPAN_W = `RNV_SEG_LEN_W + 1;
-    localparam BEATS_W = 8;
+    localparam BEATS_W = 7;
     localparam ROT_W = 3;
-    localparam READS_LOG = 1;
+    localparam SECTORS_W = 3;
+    localparam CHUNKS_LOG = 3;
+    localparam [CHUNKS_LOG:0] ONE_CHUNK = 1;
     localparam [NUM_TAGS-1:0] TAG_ONE = {{(NUM_TAGS - 1) {1'b0}}, 1'b1};
-    localparam [BEATS_W-1:0] FILL_BEATS = 8'd128;
+    localparam [SECTORS_W-1:0] FILL_SECTORS = 3'd7;
 
-    // Read information fields
-    localparam INFO_FILL = 0;
-    localparam INFO_LAST_CMD = 1;
-    localparam INFO_LAST_READ = 2;
-    localparam INFO_FIRST = 3;
-    localparam INFO_ROT = 4;
-    localparam INFO_BEATS = INFO_ROT + ROT_W;
-    localparam INFO_CHUNK = INFO_BEATS + BEATS_W;
-    localparam INFO_TAG = INFO_CHUNK + CHUNK_W;
-    localparam INFO_W = INFO_TAG + TAG_W;
+    // Chunk record fields
+    localparam REC_FILL = 0;
+    localparam REC_TWO = 1;
+    localparam REC_LAST_CMD = 2;
+    localparam REC_SECTORS = 3;
+    localparam REC_ROT = REC_SECTORS + SECTORS_W;
+    localparam REC_TAG = REC_ROT + ROT_W;
+    localparam REC_W = REC_TAG + TAG_W;
 
     // Output beat fields
     localparam OUT_TID = DATA_W;
@@ -85,12 +87,10 @@ module rnv_dma_h2m (
     reg                    req_wait_reg;
 
     reg                    plan_valid_reg;
-    reg                    plan_started_reg;
     reg                    plan_err_reg;
-    reg                    plan_has1_reg;
+    reg                    plan_two_reg;
     reg  [      TAG_W-1:0] plan_tag_reg;
-    reg  [    CHUNK_W-1:0] plan_chunk_reg;
-    reg  [    BEATS_W-1:0] plan_beats_reg;
+    reg  [  SECTORS_W-1:0] plan_sectors_reg;
     reg                    plan_last_reg;
     reg  [      ROT_W-1:0] plan_rot_reg;
     reg  [BEAT_ADDR_W-1:0] plan_addr0_reg;
@@ -98,22 +98,19 @@ module rnv_dma_h2m (
     reg  [BEAT_ADDR_W-1:0] plan_addr1_reg;
     reg  [  AXI_LEN_W-1:0] plan_len1_reg;
     reg                    ar_phase_reg;
+    reg  [   CREDIT_W-1:0] credit_reg;
 
     reg  [     DATA_W-1:0] hold_reg;
-    reg                    ar_started_reg;
-    reg                    pkt_open_reg;
+    reg                    begun_reg;
+    reg                    second_reg;
     reg                    fill_reg;
+    reg                    fill_hold_reg;
     reg  [    BEATS_W-1:0] out_count_reg;
     reg                    chunk_err_reg;
-    reg  [      TAG_W-1:0] pkt_tag_reg;
-    reg  [    CHUNK_W-1:0] pkt_chunk_reg;
-    reg  [    BEATS_W-1:0] pkt_beats_reg;
-    reg                    pkt_last_cmd_reg;
+    reg  [    CHUNK_W-1:0] chunk_reg;
     reg                    err_valid_reg;
     reg  [      TAG_W-1:0] err_tag_reg;
     reg  [   NUM_TAGS-1:0] open_reg;
-
-    wire                   info_valid;
 
     // Open the ports once out of reset
     always @(posedge clk) begin
@@ -197,50 +194,48 @@ module rnv_dma_h2m (
     end
 
     // Size the reads of a resolved chunk
-    // Only the beat count of each span is kept.
+    // Only the beat count of each span and the sector count of the chunk are kept.
     /* verilator lint_off UNUSEDSIGNAL */
     wire [SPAN_W-1:0] span0 = {{(SPAN_W - 5) {1'b0}}, h2m_res_rsp_addr0[4:0]} +
                               {1'b0, h2m_res_rsp_len0} - 1'b1;
     wire [SPAN_W-1:0] span1 = {{(SPAN_W - 5) {1'b0}}, h2m_res_rsp_addr1[4:0]} +
                               {1'b0, h2m_res_rsp_len1} - 1'b1;
     wire [SPAN_W-1:0] rsp_bytes = {1'b0, h2m_res_rsp_len0} + {1'b0, h2m_res_rsp_len1};
+    wire [SPAN_W-1:0] rsp_end_byte = rsp_bytes - 1'b1;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // A chunk without segments goes out as a full chunk of filler.
-    wire [BEATS_W-1:0] rsp_beats = h2m_res_rsp_err ? FILL_BEATS : rsp_bytes[12:5];
+    // A chunk is a whole number of 512-byte sectors. A chunk without segments goes out as
+    // 4 KiB of filler.
+    wire [SECTORS_W-1:0] rsp_sectors = h2m_res_rsp_err ? FILL_SECTORS : rsp_end_byte[11:9];
 
-    // Start a chunk only with none of ours unsent and room seen on the stream
-    // The start is decided in a cycle where the media buffer shows tready with tvalid low,
-    // and takes effect one cycle later, so that no path runs from tready to the read port.
-    // One chunk at a time keeps at most two reads outstanding.
-    wire read_room;
-    wire chunk_clear = !plan_started_reg && !info_valid && !pkt_open_reg && !fill_reg;
-    wire start_go = plan_valid_reg && chunk_clear && !ctl_stop && m_axis_h2m_tready &&
-                    !m_axis_h2m_tvalid;
+    // Start a chunk with its first read, or its filler, while a credit is held
+    // The credit is used only when the first read is accepted, so a read withdrawn by a
+    // controller reset costs none. Eight chunks of at most two reads keep at most 16 reads
+    // outstanding.
+    wire chunk_room;
+    wire credit_held = (credit_reg != {CREDIT_W{1'b0}});
+    wire start_ok = plan_valid_reg && !ar_phase_reg && credit_held && chunk_room && !ctl_stop;
+    wire ar_take = data_ar_valid && data_ar_ready;
+    wire fill_push = start_ok && plan_err_reg;
+    wire chunk_push = fill_push || (ar_take && !ar_phase_reg);
+    wire plan_done = fill_push || (ar_take && (ar_phase_reg || !plan_two_reg));
+
+    assign data_ar_valid = plan_valid_reg && !plan_err_reg && !ctl_stop &&
+                           (ar_phase_reg || start_ok);
+    assign data_ar_addr  = {(ar_phase_reg ? plan_addr1_reg : plan_addr0_reg), 5'b00000};
+    assign data_ar_len   = ar_phase_reg ? plan_len1_reg : plan_len0_reg;
 
     // Hold the resolved chunk until its reads are issued
-    wire plan_go = plan_valid_reg && plan_started_reg && !ctl_stop && read_room;
-    wire ar_take = data_ar_valid && data_ar_ready;
-    wire fill_push = plan_go && plan_err_reg;
-    wire info_push = ar_take || fill_push;
-    wire plan_done = fill_push || (ar_take && (ar_phase_reg || !plan_has1_reg));
-
+    // A second read left waiting by a controller reset stays here until the clear.
     always @(posedge clk) begin
         if (rst || ctl_clear) begin
-            plan_valid_reg   <= 1'b0;
-            plan_started_reg <= 1'b0;
-            ar_phase_reg     <= 1'b0;
+            plan_valid_reg <= 1'b0;
+            ar_phase_reg   <= 1'b0;
         end else begin
             if (rsp_take) begin
                 plan_valid_reg <= 1'b1;
             end else if (plan_done) begin
                 plan_valid_reg <= 1'b0;
-            end
-
-            if (start_go) begin
-                plan_started_reg <= 1'b1;
-            end else if (plan_done) begin
-                plan_started_reg <= 1'b0;
             end
 
             if (plan_done) begin
@@ -253,81 +248,79 @@ module rnv_dma_h2m (
 
     always @(posedge clk) begin
         if (rsp_take) begin
-            plan_err_reg   <= h2m_res_rsp_err;
-            plan_has1_reg  <= (h2m_res_rsp_len1 != {`RNV_SEG_LEN_W{1'b0}});
-            plan_tag_reg   <= walk_tag_reg;
-            plan_chunk_reg <= walk_chunk_reg;
-            plan_beats_reg <= rsp_beats;
-            plan_last_reg  <= rsp_end;
-            plan_rot_reg   <= h2m_res_rsp_addr0[4:2];
-            plan_addr0_reg <= h2m_res_rsp_addr0[`RNV_ADDR_W-1:5];
-            plan_len0_reg  <= span0[12:5];
-            plan_addr1_reg <= h2m_res_rsp_addr1[`RNV_ADDR_W-1:5];
-            plan_len1_reg  <= span1[12:5];
+            plan_err_reg     <= h2m_res_rsp_err;
+            plan_two_reg     <= !h2m_res_rsp_err &&
+                                (h2m_res_rsp_len1 != {`RNV_SEG_LEN_W{1'b0}});
+            plan_tag_reg     <= walk_tag_reg;
+            plan_sectors_reg <= rsp_sectors;
+            plan_last_reg    <= rsp_end;
+            plan_rot_reg     <= h2m_res_rsp_addr0[4:2];
+            plan_addr0_reg   <= h2m_res_rsp_addr0[`RNV_ADDR_W-1:5];
+            plan_len0_reg    <= span0[12:5];
+            plan_addr1_reg   <= h2m_res_rsp_addr1[`RNV_ADDR_W-1:5];
+            plan_len1_reg    <= span1[12:5];
         end
     end
 
-    assign data_ar_valid = plan_go && !plan_err_reg;
-    assign data_ar_addr  = {(ar_phase_reg ? plan_addr1_reg : plan_addr0_reg), 5'b00000};
-    assign data_ar_len   = ar_phase_reg ? plan_len1_reg : plan_len0_reg;
+    // Count the credits held
+    // Only rst clears them, because they stand for room the FTL keeps across a controller
+    // reset.
+    always @(posedge clk) begin
+        if (rst) begin
+            credit_reg <= {CREDIT_W{1'b0}};
+        end else begin
+            credit_reg <= credit_reg + {{(CREDIT_W - 1) {1'b0}}, h2m_credit} -
+                          {{(CREDIT_W - 1) {1'b0}}, chunk_push};
+        end
+    end
 
-    // Remember each read to realign its data
-    wire info_pop;
-    wire [INFO_W-1:0] info;
-    wire [INFO_W-1:0] info_in = {
-        plan_tag_reg,
-        plan_chunk_reg,
-        plan_beats_reg,
-        plan_rot_reg,
-        !ar_phase_reg,
-        ar_phase_reg || !plan_has1_reg,
-        plan_last_reg,
-        plan_err_reg
+    // Queue the started chunks in packet order
+    wire head_valid;
+    wire head_pop;
+    wire [REC_W-1:0] head;
+    wire [REC_W-1:0] chunk_in = {
+        plan_tag_reg, plan_rot_reg, plan_sectors_reg, plan_last_reg, plan_two_reg, plan_err_reg
     };
-    // Seen only by the bound checker
-    /* verilator lint_off UNUSEDSIGNAL */
-    wire [READS_LOG:0] reads_count;
-    /* verilator lint_on UNUSEDSIGNAL */
+    wire [CHUNKS_LOG:0] chunk_count;
 
     rnv_fifo #(
-        .WIDTH    (INFO_W),
-        .DEPTH_LOG(READS_LOG)
-    ) u_read_fifo (
+        .WIDTH    (REC_W),
+        .DEPTH_LOG(CHUNKS_LOG)
+    ) u_chunk_fifo (
         .clk      (clk),
         .rst      (rst),
         .clear    (ctl_clear),
-        .in_valid (info_push),
-        .in_ready (read_room),
-        .in_data  (info_in),
-        .out_valid(info_valid),
-        .out_ready(info_pop),
-        .out_data (info),
-        .count    (reads_count)
+        .in_valid (chunk_push),
+        .in_ready (chunk_room),
+        .in_data  (chunk_in),
+        .out_valid(head_valid),
+        .out_ready(head_pop),
+        .out_data (head),
+        .count    (chunk_count)
     );
 
-    wire               head_fill = info[INFO_FILL];
-    wire               head_last_cmd = info[INFO_LAST_CMD];
-    wire               head_last_read = info[INFO_LAST_READ];
-    wire               head_first = info[INFO_FIRST];
-    wire [  ROT_W-1:0] head_rot = info[INFO_ROT+:ROT_W];
-    wire [BEATS_W-1:0] head_beats = info[INFO_BEATS+:BEATS_W];
-    wire [CHUNK_W-1:0] head_chunk = info[INFO_CHUNK+:CHUNK_W];
-    wire [  TAG_W-1:0] head_tag = info[INFO_TAG+:TAG_W];
+    wire                 head_fill = head[REC_FILL];
+    wire                 head_two = head[REC_TWO];
+    wire                 head_last_cmd = head[REC_LAST_CMD];
+    wire [SECTORS_W-1:0] head_sectors = head[REC_SECTORS+:SECTORS_W];
+    wire [    ROT_W-1:0] head_rot = head[REC_ROT+:ROT_W];
+    wire [    TAG_W-1:0] head_tag = head[REC_TAG+:TAG_W];
 
-    // Consume read beats
-    wire               out_ready;
-    wire               head_read = info_valid && !head_fill && !fill_reg;
-    wire               sink = ctl_stop && !pkt_open_reg;
-    wire               skip = !ar_started_reg && head_first && (head_rot != {ROT_W{1'b0}});
-    wire               pass_beat = !sink && !skip;
-    wire               r_take = data_r_valid && data_r_ready;
-    wire               r_error = (data_r_resp != `RNV_RESP_OKAY);
-    wire               r_chunk_end = data_r_last && head_last_read;
+    // Consume read beats of the chunk at the head
+    wire out_ready;
+    wire head_read = head_valid && !head_fill && !fill_reg;
+    wire skip = !begun_reg && (head_rot != {ROT_W{1'b0}});
+    wire r_take = data_r_valid && data_r_ready;
+    wire r_error = (data_r_resp != `RNV_RESP_OKAY);
+    wire r_chunk_end = data_r_last && (second_reg || !head_two);
 
-    assign data_r_ready = live_reg && head_read && (!pass_beat || out_ready);
+    assign data_r_ready = live_reg && head_read && (skip || out_ready);
 
     // Join the previous beat with the current one
+    // Filler joins the held beat with zero, so that the first filler beat of a chunk cut by
+    // a controller reset still carries the host bytes already read.
     wire [DATA_W-1:0] read_aligned;
+    wire [DATA_W-1:0] read_high = fill_reg ? {DATA_W{1'b0}} : data_r_data;
     wire [       3:0] read_shift = (head_rot == {ROT_W{1'b0}}) ? 4'd8 : {1'b0, head_rot};
 
     rnv_dma_align #(
@@ -335,65 +328,79 @@ module rnv_dma_h2m (
         .SHIFT_W(4)
     ) u_align (
         .low_word (hold_reg),
-        .high_word(data_r_data),
+        .high_word(read_high),
         .shift    (read_shift),
         .aligned  (read_aligned)
     );
 
-    // Start filler for a chunk without data
-    wire entry_fill = info_valid && head_fill && !fill_reg && !pkt_open_reg;
-    wire stop_fill = ctl_stop && pkt_open_reg && !fill_reg && !info_valid;
-    wire fill_last = (out_count_reg + 1'b1 == pkt_beats_reg);
-
-    assign info_pop = (r_take && data_r_last) || entry_fill;
+    // Finish a chunk with filler
+    // A chunk without data fills from its start. A chunk whose second read was withdrawn
+    // by a controller reset is the newest one, and fills once its first read has drained.
+    wire entry_fill = head_valid && head_fill && !fill_reg;
+    wire stop_fill = ctl_stop && ar_phase_reg && second_reg && !fill_reg &&
+                     (chunk_count == ONE_CHUNK);
+    wire fill_last = (out_count_reg == {head_sectors, 4'b1111});
 
     // Pick the outgoing beat
-    wire read_out_valid = data_r_valid && head_read && pass_beat;
+    wire read_out_valid = data_r_valid && head_read && !skip;
     wire out_valid = fill_reg || read_out_valid;
     wire out_last = fill_reg ? fill_last : r_chunk_end;
-    wire [OUT_W-1:0] out_beat = fill_reg ?
-        {pkt_last_cmd_reg, fill_last, 1'b1, pkt_chunk_reg, pkt_tag_reg, {DATA_W{1'b0}}} :
-        {head_last_cmd, r_chunk_end, chunk_err_reg || r_error, head_chunk, head_tag, read_aligned};
+    wire out_flag = fill_reg || chunk_err_reg || r_error;
+    wire [DATA_W-1:0] out_data = (fill_reg && !fill_hold_reg) ? {DATA_W{1'b0}} : read_aligned;
+    wire [OUT_W-1:0] out_beat = {head_last_cmd, out_last, out_flag, chunk_reg, head_tag, out_data};
     wire out_take = out_valid && out_ready;
+    wire chunk_done = out_take && out_last;
+
+    assign head_pop = chunk_done;
 
     always @(posedge clk) begin
         if (rst || ctl_clear) begin
-            ar_started_reg <= 1'b0;
-            pkt_open_reg   <= 1'b0;
-            fill_reg       <= 1'b0;
-            out_count_reg  <= {BEATS_W{1'b0}};
-            chunk_err_reg  <= 1'b0;
-            err_valid_reg  <= 1'b0;
+            begun_reg     <= 1'b0;
+            second_reg    <= 1'b0;
+            fill_reg      <= 1'b0;
+            fill_hold_reg <= 1'b0;
+            out_count_reg <= {BEATS_W{1'b0}};
+            chunk_err_reg <= 1'b0;
+            chunk_reg     <= {CHUNK_W{1'b0}};
+            err_valid_reg <= 1'b0;
         end else begin
             err_valid_reg <= 1'b0;
 
-            // Follow the read being received
+            // Follow the reads of the chunk
             if (r_take) begin
-                ar_started_reg <= !data_r_last;
-                chunk_err_reg  <= (chunk_err_reg || r_error) && !r_chunk_end;
+                begun_reg     <= !r_chunk_end;
+                chunk_err_reg <= (chunk_err_reg || r_error) && !r_chunk_end;
+                if (data_r_last) begin
+                    second_reg <= !r_chunk_end;
+                end
                 if (r_error && !chunk_err_reg) begin
                     err_valid_reg <= 1'b1;
                 end
             end
 
-            // Count the beats of the open packet
+            // Count the beats of the packet
             if (out_take) begin
-                pkt_open_reg  <= !out_last;
                 out_count_reg <= out_last ? {BEATS_W{1'b0}} : out_count_reg + 1'b1;
-                if (out_last) begin
-                    fill_reg      <= 1'b0;
-                    chunk_err_reg <= 1'b0;
-                end
+                fill_hold_reg <= 1'b0;
             end
 
             // Enter filler
-            if (entry_fill && !ctl_stop) begin
+            if (entry_fill) begin
                 fill_reg      <= 1'b1;
-                pkt_open_reg  <= 1'b1;
-                err_valid_reg <= 1'b1;
+                err_valid_reg <= !ctl_stop;
             end
             if (stop_fill) begin
-                fill_reg <= 1'b1;
+                fill_reg      <= 1'b1;
+                fill_hold_reg <= 1'b1;
+            end
+
+            // Close the chunk and number the next one
+            if (chunk_done) begin
+                begun_reg     <= 1'b0;
+                second_reg    <= 1'b0;
+                fill_reg      <= 1'b0;
+                chunk_err_reg <= 1'b0;
+                chunk_reg     <= head_last_cmd ? {CHUNK_W{1'b0}} : chunk_reg + 1'b1;
             end
         end
     end
@@ -403,11 +410,7 @@ module rnv_dma_h2m (
             hold_reg <= data_r_data;
         end
         if (r_take || entry_fill) begin
-            pkt_tag_reg      <= head_tag;
-            pkt_chunk_reg    <= head_chunk;
-            pkt_beats_reg    <= head_beats;
-            pkt_last_cmd_reg <= head_last_cmd;
-            err_tag_reg      <= head_tag;
+            err_tag_reg <= head_tag;
         end
     end
 
@@ -458,7 +461,6 @@ module rnv_dma_h2m (
     assign h2m_res_req_valid = req_valid_reg;
     assign h2m_res_req_tag = walk_tag_reg;
     assign h2m_res_req_chunk = walk_chunk_reg;
-    assign h2m_idle = !info_valid && !pkt_open_reg && !fill_reg && !m_axis_h2m_tvalid &&
-                      !req_valid_reg && !req_wait_reg;
+    assign h2m_idle = !head_valid && !m_axis_h2m_tvalid && !req_valid_reg && !req_wait_reg;
 
 endmodule

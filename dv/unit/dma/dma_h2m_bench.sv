@@ -10,8 +10,10 @@ module dma_h2m_bench (
 
     localparam MAX_CMDS = 1024;
     localparam MAX_PAGES = 34;
-    localparam WATCHDOG = 6000000;
+    localparam MAX_CHUNKS = `RNV_MAX_CHUNKS;
+    localparam WATCHDOG = 8000000;
     localparam NUM_TAGS = `RNV_NUM_TAGS;
+    localparam CREDITS = `RNV_H2M_CREDITS;
 
     // Device under test
     logic                        rst;
@@ -19,6 +21,7 @@ module dma_h2m_bench (
     logic                        ctl_stop;
     logic                        h2m_cmd_valid;
     logic [    `RNV_TAG_W-1:0]   h2m_cmd_tag;
+    logic                        h2m_credit;
     logic                        m2h_held_valid;
     logic [    `RNV_TAG_W-1:0]   m2h_held_tag;
     logic                        h2m_res_req_valid;
@@ -59,6 +62,7 @@ module dma_h2m_bench (
         .ctl_stop         (ctl_stop),
         .h2m_cmd_valid    (h2m_cmd_valid),
         .h2m_cmd_tag      (h2m_cmd_tag),
+        .h2m_credit       (h2m_credit),
         .m2h_held_valid   (m2h_held_valid),
         .m2h_held_tag     (m2h_held_tag),
         .h2m_res_req_valid(h2m_res_req_valid),
@@ -93,6 +97,7 @@ module dma_h2m_bench (
         .h2m_idle         (h2m_idle)
     );
 
+
     // Traffic knobs
     int ar_ready_pct = 80;
     int r_valid_pct = 85;
@@ -103,19 +108,28 @@ module dma_h2m_bench (
     int latency_min = 1;
     int rsp_delay_max = 8;
     int pulse_pct = 60;
-    int gap_hold_max = 0;
     int held_pct = 0;
     int rsp_err_pct = 0;
+    int credit_pct = 10;
+    int credit_cap = CREDITS;
+    int drought_rate = 0;
+    int drought_max = 0;
+    int unit_pct = 70;
+    int split_pct = 0;
+    logic credit_hold = 0;
+    int ar_hold = 0;
 
     // Command model
     logic [    `RNV_TAG_W-1:0] cmd_tag      [MAX_CMDS];
     logic [    `RNV_LEN_W-1:0] cmd_len      [MAX_CMDS];
     logic [              11:0] cmd_off      [MAX_CMDS];
+    int                        cmd_uoff     [MAX_CMDS];
     logic [              51:0] cmd_page     [MAX_CMDS][MAX_PAGES];
     int                        cmd_err_chunk[MAX_CMDS];
     logic                      cmd_pulsed   [MAX_CMDS];
     logic                      cmd_done     [MAX_CMDS];
-    logic                      chunk_err    [MAX_CMDS][32];
+    logic                      chunk_err    [MAX_CMDS][MAX_CHUNKS];
+    int                        reads_issued [MAX_CMDS][MAX_CHUNKS];
     int                        tag_cmd      [NUM_TAGS];
     int                        err_expected [NUM_TAGS];
     int                        err_seen     [NUM_TAGS];
@@ -136,7 +150,6 @@ module dma_h2m_bench (
     logic [   `RNV_ADDR_W-1:0] exp_ar_addr  [$];
     logic [`RNV_AXI_LEN_W-1:0] exp_ar_len   [$];
     logic                      exp_ar_first [$];
-    longint                    exp_ar_known [$];
     int                        exp_pkt_id   [$];
     int                        exp_pkt_chunk[$];
     logic                      exp_pkt_fill [$];
@@ -149,6 +162,13 @@ module dma_h2m_bench (
     longint                    rd_start     [$];
     int                        rd_beat = 0;
 
+    // Media buffer state: credits granted and not yet used by a first beat
+    int                        ftl_out = 0;
+    logic                      ftl_first = 1;
+    int                        low_run = 0;
+    int                        drought_left = 0;
+    logic                      manual_credit = 0;
+
     longint                    cycle = 0;
     logic                      stop_mode = 0;
     logic                      manual_drive = 0;
@@ -156,7 +176,7 @@ module dma_h2m_bench (
     int                        stop_filled = 0;
     int                        open_mismatch = 0;
     int                        beat_in_pkt = 0;
-    logic                      pkt_bad = 0;
+    int                        packets_sent = 0;
     logic                      rsp_pending = 0;
     int                        rsp_wait = 0;
     int                        rsp_id = 0;
@@ -167,16 +187,16 @@ module dma_h2m_bench (
     int                        starts_reordered = 0;
     int                        starts_held = 0;
     int                        fill_packets = 0;
+    int                        short_packets = 0;
+    int                        max_chunk_seen = 0;
     int                        r_stall = 0;
     int                        r_stall_max = 0;
-    int                        gap_holds = 0;
-    int                        tready_low_max = 0;
+    int                        droughts = 0;
+    int                        credit_waits = 0;
     int                        pulses_seen = 0;
     int                        stop_requests = 0;
-    logic                      full_rate = 0;
-    longint                    last_tlast_cycle = 0;
-    int                        restarts = 0;
-    int                        restart_max = 0;
+    int                        withdrawn_firsts = 0;
+    int                        reads_peak = 0;
     logic                      req_before = 0;
 
     function automatic logic [7:0] host_byte(input logic [63:0] addr);
@@ -209,26 +229,38 @@ module dma_h2m_bench (
         return -1;
     endfunction
 
+    // Chunks of a command on 4 KiB units, from its offset in the first unit
+    function automatic int chunk_count(input int id);
+        return ((cmd_uoff[id] + int'(cmd_len[id]) - 1) >> 12) + 1;
+    endfunction
+
     // Chunk resolution as the PRP walker defines it, with an injected failure
     task automatic resolve(input int id, input int chunk, output logic err, output logic last,
                            output logic [63:0] addr0, output int len0,
                            output logic [63:0] addr1, output int len1);
-        int rest;
-        int chunk_len;
-        rest = int'(cmd_len[id]) - chunk * 4096;
-        err = (rest <= 0) || (chunk == cmd_err_chunk[id]);
-        last = !err && (rest <= 4096);
+        int first_byte;
+        int end_byte;
+        int page;
+        int offset;
+        first_byte = (chunk == 0) ? 0 : chunk * 4096 - cmd_uoff[id];
+        end_byte = (chunk + 1) * 4096 - cmd_uoff[id];
+        if (end_byte > int'(cmd_len[id])) begin
+            end_byte = int'(cmd_len[id]);
+        end
+        err = (first_byte >= int'(cmd_len[id])) || (chunk == cmd_err_chunk[id]);
+        last = !err && (end_byte == int'(cmd_len[id]));
         addr0 = '0;
         addr1 = '0;
         len0 = 0;
         len1 = 0;
         if (!err) begin
-            chunk_len = (rest > 4096) ? 4096 : rest;
-            addr0 = {cmd_page[id][chunk], cmd_off[id]};
-            len0 = (chunk_len < 4096 - int'(cmd_off[id])) ? chunk_len : 4096 - int'(cmd_off[id]);
-            len1 = chunk_len - len0;
+            page = (int'(cmd_off[id]) + first_byte) >> 12;
+            offset = (int'(cmd_off[id]) + first_byte) & 4095;
+            len0 = (end_byte - first_byte < 4096 - offset) ? end_byte - first_byte : 4096 - offset;
+            len1 = end_byte - first_byte - len0;
+            addr0 = {cmd_page[id][page], 12'(offset)};
             if (len1 != 0) begin
-                addr1 = {cmd_page[id][chunk+1], 12'h000};
+                addr1 = {cmd_page[id][page+1], 12'h000};
             end
         end
     endtask
@@ -253,23 +285,28 @@ module dma_h2m_bench (
             int id;
             int blocks;
             int pages;
-            int chunks;
             id = next_id++;
             cmd_tag[id] = 7'((base + i * step) % 128);
             if ($urandom_range(0, 99) < big_pct) begin
-                blocks = $urandom_range(8, 256);
+                blocks = ($urandom_range(0, 9) == 0) ? 256 : $urandom_range(8, 256);
             end else begin
                 blocks = $urandom_range(1, 8);
             end
             cmd_len[id] = 18'(blocks * 512);
+            // A unit offset comes from 512-byte LBAs that start inside a 4 KiB unit
+            cmd_uoff[id] = ($urandom_range(0, 99) < unit_pct) ? $urandom_range(1, 7) * 512 : 0;
             case ($urandom_range(0, 4))
                 0: cmd_off[id] = 12'h000;
                 1: cmd_off[id] = 12'hFFC;
                 2: cmd_off[id] = 12'($urandom_range(0, 127) * 32);
                 default: cmd_off[id] = 12'($urandom_range(0, 1023) * 4);
             endcase
+            // Some rounds need chunks of two reads
+            if ($urandom_range(0, 99) < split_pct) begin
+                cmd_off[id] = 12'($urandom_range(1, 1023) * 4);
+                cmd_uoff[id] = 0;
+            end
             pages = (int'(cmd_off[id]) + int'(cmd_len[id]) + 4095) / 4096;
-            chunks = (int'(cmd_len[id]) + 4095) / 4096;
             for (int p = 0; p < MAX_PAGES; p++) begin
                 if (p > 0 && $urandom_range(0, 3) == 0) begin
                     cmd_page[id][p] = cmd_page[id][p-1] + 1'b1;
@@ -279,22 +316,32 @@ module dma_h2m_bench (
             end
             cmd_err_chunk[id] = -1;
             if ($urandom_range(0, 99) < rsp_err_pct) begin
-                cmd_err_chunk[id] = $urandom_range(0, chunks - 1);
+                cmd_err_chunk[id] = $urandom_range(0, chunk_count(id) - 1);
             end
             cmd_pulsed[id] = 0;
             cmd_done[id] = 0;
-            for (int c = 0; c < 32; c++) begin
+            for (int c = 0; c < MAX_CHUNKS; c++) begin
                 chunk_err[id][c] = 0;
+                reads_issued[id][c] = 0;
             end
             tag_cmd[cmd_tag[id]] = id;
             err_expected[cmd_tag[id]] = 0;
             err_seen[cmd_tag[id]] = 0;
             drive_queue.push_back(id);
-            if (pages > MAX_PAGES) begin
+            if (pages > MAX_PAGES || chunk_count(id) > MAX_CHUNKS) begin
                 $fatal(1, "h2m: bench page table too small");
             end
         end
     endtask
+
+    function automatic int batch_chunks();
+        int total;
+        total = 0;
+        for (int id = batch_first; id < next_id; id++) begin
+            total += chunk_count(id);
+        end
+        return total;
+    endfunction
 
     task automatic flush_model();
         drive_queue.delete();
@@ -303,7 +350,6 @@ module dma_h2m_bench (
         exp_ar_addr.delete();
         exp_ar_len.delete();
         exp_ar_first.delete();
-        exp_ar_known.delete();
         exp_pkt_id.delete();
         exp_pkt_chunk.delete();
         exp_pkt_fill.delete();
@@ -314,7 +360,6 @@ module dma_h2m_bench (
         rd_start.delete();
         rd_beat = 0;
         beat_in_pkt = 0;
-        pkt_bad = 0;
         rsp_pending = 0;
         model_pend = '0;
         model_busy = 0;
@@ -425,7 +470,7 @@ module dma_h2m_bench (
             h2m_res_req_ready <= !rsp_pending && $urandom_range(0, 99) < req_ready_pct;
             if (h2m_res_req_valid && h2m_res_req_ready) begin
                 check(model_busy && h2m_res_req_tag == cmd_tag[model_id] &&
-                      h2m_res_req_chunk == 5'(model_chunk),
+                      h2m_res_req_chunk == 6'(model_chunk),
                       $sformatf("request tag %0d chunk %0d, expected %0d %0d (walking %0d)",
                                 h2m_res_req_tag, h2m_res_req_chunk, cmd_tag[model_id],
                                 model_chunk, model_busy));
@@ -456,14 +501,12 @@ module dma_h2m_bench (
                         exp_ar_addr.push_back({addr0[63:5], 5'd0});
                         exp_ar_len.push_back(8'((int'(addr0[4:0]) + len0 - 1) / 32));
                         exp_ar_first.push_back(1'b1);
-                        exp_ar_known.push_back(cycle + 1);
                         if (len1 != 0) begin
                             exp_ar_id.push_back(rsp_id);
                             exp_ar_chunk.push_back(rsp_chunk);
                             exp_ar_addr.push_back(addr1);
                             exp_ar_len.push_back(8'((len1 - 1) / 32));
                             exp_ar_first.push_back(1'b0);
-                            exp_ar_known.push_back(cycle + 1);
                         end
                     end else begin
                         err_expected[cmd_tag[rsp_id]]++;
@@ -488,7 +531,6 @@ module dma_h2m_bench (
             data_ar_ready <= 1'b0;
             data_r_valid  <= 1'b0;
         end else begin
-            data_ar_ready <= $urandom_range(0, 99) < ar_ready_pct;
             if (data_ar_valid && data_ar_ready) begin
                 int err_beat;
                 if (exp_ar_addr.size() == 0) begin
@@ -505,25 +547,27 @@ module dma_h2m_bench (
                         end
                         chunk_err[exp_ar_id[0]][exp_ar_chunk[0]] = 1'b1;
                     end
-                    // At full rate the next chunk's first read follows the previous packet's
-                    // last beat within three cycles when it was already resolved
-                    if (full_rate && exp_ar_first[0] && exp_ar_known[0] <= last_tlast_cycle) begin
-                        restarts++;
-                        if (cycle - last_tlast_cycle > restart_max) begin
-                            restart_max = int'(cycle - last_tlast_cycle);
-                        end
-                    end
+                    reads_issued[exp_ar_id[0]][exp_ar_chunk[0]]++;
                     void'(exp_ar_id.pop_front());
                     void'(exp_ar_chunk.pop_front());
                     void'(exp_ar_addr.pop_front());
                     void'(exp_ar_len.pop_front());
                     void'(exp_ar_first.pop_front());
-                    void'(exp_ar_known.pop_front());
                     rd_addr.push_back(data_ar_addr);
                     rd_len.push_back(data_ar_len);
                     rd_err_beat.push_back(err_beat);
                     rd_start.push_back(cycle + $urandom_range(latency_min, latency_max));
+                    if (rd_addr.size() > reads_peak) begin
+                        reads_peak = rd_addr.size();
+                    end
                 end
+            end
+
+            // Take the next read, or hold back a first (1) or second (2) read when a test
+            // asks for it
+            data_ar_ready <= $urandom_range(0, 99) < ar_ready_pct;
+            if (ar_hold != 0 && exp_ar_first.size() != 0 && exp_ar_first[0] == (ar_hold == 1)) begin
+                data_ar_ready <= 1'b0;
             end
 
             if (data_r_valid && data_r_ready) begin
@@ -549,10 +593,12 @@ module dma_h2m_bench (
                 end
             end
 
-            // Longest refusal of a read beat: the shared read channel stops meanwhile
+            // Longest refusal of a read beat: the shared read channel stops meanwhile. A
+            // filler chunk for a failed resolution holds later reads back, so it is left out.
             if (data_r_valid && !data_r_ready) begin
                 r_stall++;
-                if (r_stall > r_stall_max && !stop_mode) begin
+                if (r_stall > r_stall_max && !stop_mode &&
+                    !(exp_pkt_fill.size() != 0 && exp_pkt_fill[0])) begin
                     r_stall_max = r_stall;
                 end
             end else begin
@@ -561,51 +607,56 @@ module dma_h2m_bench (
         end
     end
 
-    // Media buffer readiness. Having shown tready with tvalid low, the buffer owes the next
-    // packet and holds tready low at most 16 cycles at a time; between packets it may hold
-    // tready low for as long as it likes.
-    logic ftl_owes = 0;
-    int   low_run = 0;
-    int   gap_left = 0;
-
+    // Media buffer: grant credits, never more than 32 outstanding, and take every beat with
+    // tready low for at most 16 cycles at a time. Only rst clears the credits.
     always @(posedge clk) begin
-        if (rst || ctl_clear) begin
+        if (rst) begin
             m_axis_h2m_tready <= 1'b0;
-            ftl_owes = 0;
+            if (!manual_credit) begin
+                h2m_credit <= 1'b0;
+            end
+            ftl_out = 0;
+            ftl_first = 1;
             low_run = 0;
-            gap_left = 0;
+            drought_left = 0;
         end else begin
             logic want;
-            if (m_axis_h2m_tready && !m_axis_h2m_tvalid) begin
-                ftl_owes = 1;
-            end
-            if (m_axis_h2m_tvalid && !ftl_owes && !stop_mode) begin
-                check(0, "packet started without room shown");
-                ftl_owes = 1;
-            end
-            if (m_axis_h2m_tvalid && m_axis_h2m_tready && m_axis_h2m_tlast) begin
-                ftl_owes = 0;
-                gap_left = (gap_hold_max != 0) ? $urandom_range(0, gap_hold_max) : 0;
-                gap_holds += (gap_left != 0);
-            end
-            if (ftl_owes || stop_mode) begin
-                want = $urandom_range(0, 99) < t_ready_pct;
-                low_run = want ? 0 : low_run + 1;
-                if (low_run > 15) begin
-                    want = 1;
-                    low_run = 0;
+            logic grant;
+
+            // A packet uses a credit with its first beat
+            if (m_axis_h2m_tvalid && m_axis_h2m_tready && !ctl_clear) begin
+                if (ftl_first) begin
+                    check(ftl_out > 0, "packet without a credit");
+                    ftl_out--;
                 end
-            end else if (gap_left != 0) begin
-                gap_left--;
-                want = 0;
-            end else begin
-                want = $urandom_range(0, 99) < t_ready_pct;
+                ftl_first = m_axis_h2m_tlast;
             end
+
+            grant = 0;
+            if (drought_left != 0) begin
+                drought_left--;
+            end else if (drought_rate != 0 && $urandom_range(0, 9999) < drought_rate) begin
+                drought_left = $urandom_range(drought_max / 4, drought_max);
+                droughts++;
+            end else if (ftl_out < credit_cap && $urandom_range(0, 99) < credit_pct) begin
+                grant = 1;
+            end
+            if (!manual_credit) begin
+                h2m_credit <= grant && !credit_hold;
+                ftl_out += (grant && !credit_hold);
+            end
+
+            want = $urandom_range(0, 99) < t_ready_pct;
+            if (!want && low_run >= 16) begin
+                want = 1;
+            end
+            low_run = want ? 0 : low_run + 1;
             m_axis_h2m_tready <= want;
         end
     end
 
-    // Media buffer: check every beat against host memory
+    // Media buffer: check every beat against host memory and the chunk rule. Bytes of a
+    // read never issued are zero, and such a chunk is flagged.
     always @(posedge clk) begin
         if (!rst && !ctl_clear && m_axis_h2m_tvalid && m_axis_h2m_tready) begin
             if (exp_pkt_id.size() == 0) begin
@@ -614,9 +665,11 @@ module dma_h2m_bench (
                 int id;
                 int chunk;
                 int beats;
+                int reads;
                 logic fill;
                 logic err;
                 logic last;
+                logic whole;
                 logic [63:0] addr0;
                 logic [63:0] addr1;
                 int len0;
@@ -627,16 +680,23 @@ module dma_h2m_bench (
                 fill = exp_pkt_fill[0];
                 resolve(id, chunk, err, last, addr0, len0, addr1, len1);
                 beats = fill ? 128 : (len0 + len1) / 32;
+                reads = reads_issued[id][chunk];
+                whole = !fill && (reads == ((len1 != 0) ? 2 : 1));
                 for (int lane = 0; lane < 32; lane++) begin
                     int k;
                     k = beat_in_pkt * 32 + lane;
                     expect_data[lane*8+:8] = fill ? 8'h00 :
-                                             (k < len0) ? host_byte(addr0 + k) :
-                                                          host_byte(addr1 + (k - len0));
+                                             (k < len0) ? ((reads >= 1) ? host_byte(addr0 + k) : 8'h00) :
+                                             ((reads >= 2) ? host_byte(addr1 + (k - len0)) : 8'h00);
                 end
-                if (m_axis_h2m_tid != cmd_tag[id] || m_axis_h2m_tuser[4:0] != 5'(chunk)) begin
+                if (beat_in_pkt == 0) begin
+                    check(fill || reads != 0,
+                          $sformatf("packet of tag %0d chunk %0d, whose reads never started",
+                                    cmd_tag[id], chunk));
+                end
+                if (m_axis_h2m_tid != cmd_tag[id] || m_axis_h2m_tuser[5:0] != 6'(chunk)) begin
                     check(0, $sformatf("beat of tag %0d chunk %0d, expected %0d %0d",
-                                       m_axis_h2m_tid, m_axis_h2m_tuser[4:0], cmd_tag[id],
+                                       m_axis_h2m_tid, m_axis_h2m_tuser[5:0], cmd_tag[id],
                                        chunk));
                 end
                 if (m_axis_h2m_tlast != (beat_in_pkt == beats - 1)) begin
@@ -644,33 +704,27 @@ module dma_h2m_bench (
                                        beat_in_pkt, beats));
                 end
                 if (m_axis_h2m_tdata != expect_data) begin
-                    if (stop_mode) begin
-                        pkt_bad = 1;
-                    end else begin
-                        check(0, $sformatf("data of tag %0d chunk %0d beat %0d",
-                                           cmd_tag[id], chunk, beat_in_pkt));
-                    end
+                    check(0, $sformatf("data of tag %0d chunk %0d beat %0d (%0d reads issued)",
+                                       cmd_tag[id], chunk, beat_in_pkt, reads));
                 end
                 if (m_axis_h2m_tlast) begin
+                    check(m_axis_h2m_tuser[6] == (fill || !whole || chunk_err[id][chunk]),
+                          $sformatf("error flag %0d of tag %0d chunk %0d", m_axis_h2m_tuser[6],
+                                    cmd_tag[id], chunk));
                     if (stop_mode) begin
                         stop_packets++;
-                        stop_filled += pkt_bad;
-                        check(!pkt_bad || m_axis_h2m_tuser[5],
-                              "unflagged packet with filler during stop");
-                        check(m_axis_h2m_tuser[5] || !chunk_err[id][chunk],
-                              "read error not flagged during stop");
-                    end else begin
-                        check(m_axis_h2m_tuser[5] == (fill || chunk_err[id][chunk]),
-                              $sformatf("error flag %0d of tag %0d chunk %0d",
-                                        m_axis_h2m_tuser[5], cmd_tag[id], chunk));
+                        stop_filled += !whole && !fill;
                     end
                     fill_packets += fill;
-                    last_tlast_cycle = cycle;
+                    short_packets += (beats < 128);
+                    if (chunk > max_chunk_seen) begin
+                        max_chunk_seen = chunk;
+                    end
                     if (exp_pkt_last[0]) begin
                         cmd_done[id] = 1'b1;
                     end
+                    packets_sent++;
                     beat_in_pkt = 0;
-                    pkt_bad = 0;
                     void'(exp_pkt_id.pop_front());
                     void'(exp_pkt_chunk.pop_front());
                     void'(exp_pkt_fill.pop_front());
@@ -704,11 +758,14 @@ module dma_h2m_bench (
         end
     end
 
-    // Errors and the watchdog
+    // Errors, waits for credits and the watchdog
     always @(posedge clk) begin
         if (!rst) begin
             if (h2m_err_valid) begin
                 err_seen[h2m_err_tag]++;
+            end
+            if (dut.plan_valid_reg && !dut.ar_phase_reg && dut.credit_reg == '0 && !ctl_stop) begin
+                credit_waits++;
             end
         end
         if (cycle > WATCHDOG) begin
@@ -756,12 +813,37 @@ module dma_h2m_bench (
         for (int id = batch_first; id < next_id; id++) begin
             beats += int'(cmd_len[id]) / 32;
         end
-        $display("h2m: %s, %0d Writes, %0d beats", what, count, beats);
+        $display("h2m: %s, %0d Writes, %0d chunks, %0d beats", what, count, batch_chunks(), beats);
         wait_drained(what);
         check_errors(what);
     endtask
 
-    // Full rate with a given host latency, 16 large Writes pulsed at once
+    // Hold credits back and count the chunks the unit still sends: exactly the credits it
+    // holds, while the batch has more chunks than that
+    task automatic check_held_credits(input string what, input int held);
+        int sent_before;
+        int quiet;
+        int expect_sent;
+        expect_sent = (batch_chunks() < held) ? batch_chunks() : held;
+        sent_before = packets_sent;
+        quiet = 0;
+        while (quiet < 1500) begin
+            int sent;
+            sent = packets_sent;
+            @(posedge clk);
+            quiet = (packets_sent == sent && !m_axis_h2m_tvalid) ? quiet + 1 : 0;
+        end
+        $display("h2m: %s: %0d packets on %0d held credits", what, packets_sent - sent_before,
+                 held);
+        check(packets_sent - sent_before == expect_sent,
+              $sformatf("%s: %0d packets sent on %0d held credits", what,
+                        packets_sent - sent_before, held));
+        check(int'(dut.credit_reg) == held - expect_sent && ftl_out == held - expect_sent,
+              $sformatf("%s: %0d credits left in the unit", what, dut.credit_reg));
+    endtask
+
+    // Full rate with a given host latency, 16 large Writes pulsed at once, a credit granted
+    // whenever fewer than 32 are outstanding
     task automatic measure(input string what, input int lat_min, input int lat_max,
                            output longint beats, output longint cycles);
         longint start;
@@ -771,12 +853,11 @@ module dma_h2m_bench (
         req_ready_pct = 100;
         rsp_delay_max = 2;
         pulse_pct = 100;
+        credit_pct = 100;
         latency_min = lat_min;
         latency_max = lat_max;
         err_pct = 0;
-        full_rate = 1;
-        restarts = 0;
-        restart_max = 0;
+        reads_peak = 0;
         start = cycle;
         make_batch(16, 100);
         beats = 0;
@@ -785,13 +866,10 @@ module dma_h2m_bench (
         end
         wait_drained(what);
         cycles = cycle - start - 20;
-        full_rate = 0;
         $display("h2m: %s, host latency %0d to %0d: %0d beats in %0d cycles, %0d percent",
                  what, lat_min, lat_max, beats, cycles, beats * 100 / cycles);
-        $display("h2m: %0d chunk restarts, the slowest %0d cycles after the last beat before",
-                 restarts, restart_max);
-        check(restarts > 100 && restart_max <= 3,
-              $sformatf("%s: next chunk read %0d cycles after the last beat", what, restart_max));
+        $display("h2m: at most %0d reads outstanding", reads_peak);
+        check(reads_peak > 2, $sformatf("%s: no read-ahead across chunks", what));
         check_errors(what);
     endtask
 
@@ -805,14 +883,144 @@ module dma_h2m_bench (
         latency_min = 1;
         latency_max = 40;
         pulse_pct = 60;
-        gap_hold_max = 0;
         held_pct = 0;
         rsp_err_pct = 0;
+        credit_pct = 10;
+        credit_cap = CREDITS;
+        drought_rate = 0;
+        drought_max = 0;
+        unit_pct = 70;
+        split_pct = 0;
+    endtask
+
+    // Controller reset in mid-transfer: credits stay, every started chunk is sent
+    task automatic controller_reset(input int round);
+        int kind;
+        int held;
+        kind = round % 3;
+        $display("h2m: controller reset, round %0d", round);
+        ar_ready_pct = 80;
+        latency_max = (round % 2 == 1) ? 4 : 40;
+        pulse_pct = 100;
+        t_ready_pct = (round % 4 == 3) ? 20 : 85;
+        credit_pct = 20;
+        // Leave room for the credit granted in the first cycle after the clear
+        credit_cap = (round % 2 == 1) ? CREDITS - 1 : $urandom_range(4, CREDITS - 2);
+        split_pct = (kind == 2) ? 100 : 0;
+        make_batch(12, 100);
+        repeat ($urandom_range(20, 1500)) @(posedge clk);
+
+        if (kind == 1) begin
+            // Hold the read port and stop 0 to 3 cycles after a chunk's first read is offered
+            ar_hold = 1;
+            for (int wait_cycle = 0; wait_cycle < 50000; wait_cycle++) begin
+                @(posedge clk);
+                if (data_ar_valid && !data_ar_ready && exp_ar_first.size() != 0 &&
+                    exp_ar_first[0]) begin
+                    break;
+                end
+            end
+            check(data_ar_valid && exp_ar_first[0], "stop: no first read offered");
+            repeat ($urandom_range(0, 3)) @(posedge clk);
+            $display("h2m: stopping with a first read offered and not taken");
+            withdrawn_firsts++;
+        end else if (kind == 2) begin
+            // Stop with a chunk's first read taken and its second held back
+            ar_hold = 2;
+            for (int wait_cycle = 0; wait_cycle < 50000; wait_cycle++) begin
+                @(posedge clk);
+                if (data_ar_valid && !data_ar_ready && exp_ar_first.size() != 0 &&
+                    !exp_ar_first[0]) begin
+                    break;
+                end
+            end
+            check(data_ar_valid && !exp_ar_first[0], "stop: no second read offered");
+            repeat ($urandom_range(0, 3)) @(posedge clk);
+            $display("h2m: stopping with a second read held back");
+        end
+
+        $display("h2m: stopping with %0d Writes pending, %0d credits at the FTL",
+                 $countones(model_pend), ftl_out);
+        ctl_stop <= 1;
+        stop_mode = 1;
+        @(posedge clk);
+        ar_hold = 0;
+        begin
+            longint start;
+            start = cycle;
+            while (!h2m_idle) begin
+                @(posedge clk);
+                if (cycle - start > 20000) begin
+                    $fatal(1, "h2m: not idle after stop");
+                end
+            end
+        end
+        repeat (30) @(posedge clk);
+        check(h2m_idle && !m_axis_h2m_tvalid && rd_addr.size() == 0 && beat_in_pkt == 0,
+              "stop: packet finished and reads drained");
+        check(stop_requests == 0, "stop: a request raised during the stop");
+
+        // Chunks left unsent are exactly those whose first read was never taken
+        begin
+            int started_left;
+            started_left = 0;
+            for (int i = 0; i < exp_pkt_id.size(); i++) begin
+                started_left += (reads_issued[exp_pkt_id[i]][exp_pkt_chunk[i]] != 0);
+            end
+            check(started_left == 0,
+                  $sformatf("stop: %0d started chunks left without a packet", started_left));
+        end
+
+        // Credits held by the unit match the FTL's count
+        credit_hold = 1;
+        repeat (3) @(posedge clk);
+        held = ftl_out;
+        check(int'(dut.credit_reg) == held,
+              $sformatf("stop: unit holds %0d credits, the FTL counts %0d", dut.credit_reg,
+                        held));
+
+        // Clear, then a Write and a credit in the first cycle after it
+        ctl_clear <= 1;
+        @(posedge clk);
+        ctl_clear <= 0;
+        flush_model();
+        batch_first = next_id;
+        default_knobs();
+        credit_pct = 20;
+        make_batch(8, 100);
+        manual_drive = 1;
+        manual_credit = 1;
+        h2m_cmd_valid <= 1'b1;
+        h2m_cmd_tag <= cmd_tag[drive_queue[0]];
+        void'(drive_queue.pop_front());
+        if (ftl_out < CREDITS) begin
+            h2m_credit <= 1'b1;
+            ftl_out++;
+            held++;
+        end
+        ctl_stop <= 0;
+        stop_mode = 0;
+        @(negedge clk);
+        check(dut.open_reg == '0 && dut.pend_reg == '0, "clear: no open or pending Writes");
+        @(posedge clk);
+        h2m_cmd_valid <= 1'b0;
+        h2m_credit <= 1'b0;
+        @(negedge clk);
+        manual_drive = 0;
+        manual_credit = 0;
+        check(int'(dut.credit_reg) == held,
+              $sformatf("clear: %0d credits after the clear, %0d expected", dut.credit_reg,
+                        held));
+        check_held_credits("after controller reset", held);
+        credit_hold = 0;
+        wait_drained("after controller reset");
+        check_errors("after controller reset");
     endtask
 
     initial begin
         finished = 0;
         h2m_cmd_valid = 0;
+        h2m_credit = 0;
         h2m_res_rsp_valid = 0;
         data_r_valid = 0;
         m2h_held_valid = 0;
@@ -846,7 +1054,7 @@ module dma_h2m_bench (
         run_batch("held dones", 40, 30);
         default_knobs();
 
-        // Resolutions that fail send a flagged chunk of filler and end the Write
+        // Resolutions that fail send a flagged chunk of filler on a credit and end the Write
         rsp_err_pct = 40;
         run_batch("failed resolutions", 30, 60);
         default_knobs();
@@ -854,12 +1062,26 @@ module dma_h2m_bench (
         // Slow media buffer, fast host
         t_ready_pct = 30;
         latency_max = 5;
+        credit_pct = 50;
         run_batch("slow stream", 20, 70);
+        default_knobs();
 
-        // Media buffer holding tready low between packets: no read may wait on it
-        gap_hold_max = 300;
-        t_ready_pct = 70;
-        run_batch("long holds between packets", 20, 70);
+        // Credits now and then withheld for a long time
+        drought_rate = 20;
+        drought_max = 3000;
+        credit_pct = 30;
+        run_batch("credit droughts", 20, 70);
+        default_knobs();
+
+        // Few credits: the unit waits for each one
+        credit_pct = 1;
+        latency_max = 8;
+        run_batch("one credit at a time", 10, 50);
+        default_knobs();
+
+        // Chunks of two reads throughout, at 4 KiB units and sector offsets
+        split_pct = 100;
+        run_batch("two reads per chunk", 20, 80);
         default_knobs();
 
         // Fast media buffer, slow host
@@ -867,6 +1089,7 @@ module dma_h2m_bench (
         r_valid_pct = 40;
         ar_ready_pct = 30;
         latency_max = 120;
+        credit_pct = 50;
         run_batch("slow host", 20, 70);
         default_knobs();
 
@@ -877,8 +1100,6 @@ module dma_h2m_bench (
             measure("full rate", 1, 4, beats, cycles);
             check(beats * 100 / cycles >= 90, "full rate below 90 percent at short latency");
             measure("full rate", 1, 60, beats, cycles);
-            // The earlier read-ahead design met 80 percent here; the row that asks for it is listed
-            // in the known issues
             if ($test$plusargs("RATE_LAT60")) begin
                 check(beats * 100 / cycles >= 80, "full rate below 80 percent at latency up to 60");
             end
@@ -887,94 +1108,54 @@ module dma_h2m_bench (
         default_knobs();
 
         // Controller reset in mid-transfer, with Writes still pending
-        for (int round = 0; round < 6; round++) begin
-            $display("h2m: controller reset, round %0d", round);
-            // Starve the address channel on odd rounds, so that the open packet outruns its reads
-            ar_ready_pct = (round % 2 == 1) ? 1 : 80;
-            latency_max = (round % 2 == 1) ? 4 : 40;
-            pulse_pct = 100;
-            t_ready_pct = (round % 3 == 2) ? 20 : 85;
-            make_batch(12, 100);
-            repeat ($urandom_range(20, 1500)) @(posedge clk);
-            // On odd rounds stop just when the open packet has no read outstanding
-            if (round % 2 == 1) begin
-                for (int wait_cycle = 0; wait_cycle < 20000; wait_cycle++) begin
-                    if (dut.pkt_open_reg && !dut.info_valid) begin
-                        $display("h2m: stopping with the open packet waiting for its read");
-                        break;
-                    end
-                    @(posedge clk);
-                end
-            end
-            $display("h2m: stopping with %0d Writes pending", $countones(model_pend));
-            ctl_stop <= 1;
-            stop_mode = 1;
-            begin
-                longint start;
-                start = cycle;
-                @(posedge clk);
-                while (!h2m_idle) begin
-                    @(posedge clk);
-                    if (cycle - start > 20000) begin
-                        $fatal(1, "h2m: not idle after stop");
-                    end
-                end
-            end
-            repeat (30) @(posedge clk);
-            check(h2m_idle && !m_axis_h2m_tvalid && rd_addr.size() == 0 && beat_in_pkt == 0,
-                  "stop: packet finished and reads drained");
-            check(stop_requests == 0, "stop: a request raised during the stop");
-            ctl_clear <= 1;
-            @(posedge clk);
-            ctl_clear <= 0;
-            flush_model();
-            batch_first = next_id;
-            @(posedge clk);
-            check(h2m_open == '0 && dut.pend_reg == '0, "clear: no open or pending Writes");
-            ctl_stop <= 0;
-            stop_mode = 0;
-            repeat (50) begin
-                @(posedge clk);
-                if (h2m_res_req_valid) begin
-                    check(0, "clear: request for a cleared Write");
-                    break;
-                end
-            end
-            default_knobs();
-            run_batch("after controller reset", 6, 50);
+        for (int round = 0; round < 9; round++) begin
+            controller_reset(round);
         end
 
-        // Reset input in mid-transfer, then a pulse in the first cycle after it
+        // Reset input in mid-transfer, then a Write and a credit in the first cycle after it
         for (int round = 0; round < 3; round++) begin
             $display("h2m: reset input, round %0d", round);
+            credit_pct = 20;
             make_batch(8, 100);
             repeat ($urandom_range(20, 1500)) @(posedge clk);
             rst <= 1;
             repeat (3) @(posedge clk);
+            check(dut.credit_reg == '0, "reset: credits cleared");
             flush_model();
-            make_batch(6, 50);
+            make_batch(6, 100);
             manual_drive = 1;
+            manual_credit = 1;
+            credit_hold = 1;
             h2m_cmd_valid <= 1'b1;
             h2m_cmd_tag   <= cmd_tag[drive_queue[0]];
             void'(drive_queue.pop_front());
+            h2m_credit <= 1'b1;
             rst <= 0;
             @(posedge clk);
+            ftl_out = 1;
             h2m_cmd_valid <= 1'b0;
+            h2m_credit <= 1'b0;
             @(negedge clk);
             manual_drive = 0;
+            manual_credit = 0;
+            check_held_credits("after reset input", 1);
+            credit_hold = 0;
             wait_drained("after reset input");
             check_errors("after reset input");
         end
 
         $display("h2m: %0d starts, %0d out of pulse order, %0d for a held done", starts,
                  starts_reordered, starts_held);
-        $display("h2m: %0d filler chunks for failed resolutions, %0d holds between packets",
-                 fill_packets, gap_holds);
-        $display("h2m: %0d packets finished during stops, %0d with filler", stop_packets,
-                 stop_filled);
+        $display("h2m: %0d filler chunks for failed resolutions, %0d short chunks, highest chunk %0d",
+                 fill_packets, short_packets, max_chunk_seen);
+        $display("h2m: %0d credit droughts, %0d cycles a resolved chunk waited for a credit",
+                 droughts, credit_waits);
+        $display("h2m: %0d packets finished during stops, %0d with filler, %0d first reads withdrawn",
+                 stop_packets, stop_filled, withdrawn_firsts);
         $display("h2m: longest refused read beat %0d cycles", r_stall_max);
         check(stop_filled != 0, "no stop exercised filler");
-        check(starts_reordered != 0 && starts_held != 0 && fill_packets != 0 && gap_holds != 0,
+        check(starts_reordered != 0 && starts_held != 0 && fill_packets != 0 && droughts != 0 &&
+              credit_waits != 0 && short_packets != 0 && max_chunk_seen == MAX_CHUNKS - 1,
               "a corner case was never reached");
         check(r_stall_max <= 20, "a read beat waited on the media buffer for over 20 cycles");
         $display("h2m: %0d passed, %0d failed after %0d cycles", passed, failed, cycle);

@@ -145,6 +145,7 @@ module dma_m2h_bench (
     logic [    `RNV_TAG_W-1:0] cmd_tag      [MAX_CMDS];
     logic [    `RNV_LEN_W-1:0] cmd_len      [MAX_CMDS];
     logic [              11:0] cmd_off      [MAX_CMDS];
+    int                        cmd_uoff     [MAX_CMDS];
     logic [              51:0] cmd_page     [MAX_CMDS][MAX_PAGES];
     logic                      cmd_write    [MAX_CMDS];
     logic                      cmd_accepted [MAX_CMDS];
@@ -224,6 +225,7 @@ module dma_m2h_bench (
     int                        cover_same_cycle = 0;
     int                        cover_held_shown = 0;
     int                        cover_evt_wait = 0;
+    int                        cover_flush_pkt = 0;
 
     function automatic logic [7:0] old_byte(input logic [63:0] addr);
         logic [63:0] mixed;
@@ -231,25 +233,38 @@ module dma_m2h_bench (
         return mixed[63:56];
     endfunction
 
-    // Chunk resolution as the PRP walker defines it
+    // Chunks of a command on 4 KiB units, from its offset in the first unit
+    function automatic int chunk_count(input int id);
+        return (cmd_len[id] == '0) ? 0 : ((cmd_uoff[id] + int'(cmd_len[id]) - 1) >> 12) + 1;
+    endfunction
+
+    // Chunk resolution as the PRP walker defines it. A chunk that starts at or past the
+    // end fails, so every chunk of a tag without data (a Flush) fails.
     task automatic resolve(input int id, input int chunk, output logic err,
                            output logic [63:0] addr0, output int len0,
                            output logic [63:0] addr1, output int len1);
-        int rest;
-        int chunk_len;
-        rest = int'(cmd_len[id]) - chunk * 4096;
-        err = (rest <= 0) || cmd_write[id];
+        int first_byte;
+        int end_byte;
+        int page;
+        int offset;
+        first_byte = (chunk == 0) ? 0 : chunk * 4096 - cmd_uoff[id];
+        end_byte = (chunk + 1) * 4096 - cmd_uoff[id];
+        if (end_byte > int'(cmd_len[id])) begin
+            end_byte = int'(cmd_len[id]);
+        end
+        err = (first_byte >= int'(cmd_len[id])) || cmd_write[id];
         addr0 = '0;
         addr1 = '0;
         len0 = 0;
         len1 = 0;
         if (!err) begin
-            chunk_len = (rest > 4096) ? 4096 : rest;
-            addr0 = {cmd_page[id][chunk], cmd_off[id]};
-            len0 = (chunk_len < 4096 - int'(cmd_off[id])) ? chunk_len : 4096 - int'(cmd_off[id]);
-            len1 = chunk_len - len0;
+            page = (int'(cmd_off[id]) + first_byte) >> 12;
+            offset = (int'(cmd_off[id]) + first_byte) & 4095;
+            len0 = (end_byte - first_byte < 4096 - offset) ? end_byte - first_byte : 4096 - offset;
+            len1 = end_byte - first_byte - len0;
+            addr0 = {cmd_page[id][page], 12'(offset)};
             if (len1 != 0) begin
-                addr1 = {cmd_page[id][chunk+1], 12'h000};
+                addr1 = {cmd_page[id][page+1], 12'h000};
             end
         end
     endtask
@@ -324,7 +339,7 @@ module dma_m2h_bench (
         end
         pkt_id.push_back(-1);
         pkt_tag.push_back(7'(tag));
-        pkt_chunk.push_back($urandom_range(0, 31));
+        pkt_chunk.push_back($urandom_range(0, 63));
         pkt_beats.push_back(sent);
         pkt_kind.push_back(KIND_STRAY);
         pkt_mid_done.push_back(-1);
@@ -377,6 +392,8 @@ module dma_m2h_bench (
                 blocks = $urandom_range(1, 8);
             end
             cmd_len[id] = 18'(blocks * 512);
+            // A unit offset comes from 512-byte LBAs that start inside a 4 KiB unit
+            cmd_uoff[id] = ($urandom_range(0, 99) < 70) ? $urandom_range(1, 7) * 512 : 0;
             // Offsets below one beat leave a full chunk with a second segment of rot bytes,
             // which carries only the tail of the last stream beat
             if (short_tail_pct != 0 && $urandom_range(0, 99) < short_tail_pct) begin
@@ -405,8 +422,13 @@ module dma_m2h_bench (
             done_out[cmd_tag[id]] = 0;
             aw_index[cmd_tag[id]].delete();
             acc_queue.push_back(id);
-            if (!cmd_write[id]) begin
-                for (int c = 0; c * 4096 < int'(cmd_len[id]); c++) begin
+            // A Flush has no data, and the FTL sends it one packet anyway
+            if (!cmd_write[id] && $urandom_range(0, 19) == 0) begin
+                cmd_len[id] = '0;
+                order_id.push_back(id);
+                order_chunk.push_back(-2);
+            end else if (!cmd_write[id]) begin
+                for (int c = 0; c < chunk_count(id); c++) begin
                     order_id.push_back(id);
                     order_chunk.push_back(c);
                 end
@@ -432,8 +454,14 @@ module dma_m2h_bench (
             if (stray_pct != 0 && $urandom_range(0, 99) < stray_pct) begin
                 add_stray_packet(free_tag());
             end
-            if (order_chunk[i] < 0) begin
+            if (order_chunk[i] == -1) begin
                 add_packet(order_id[i], 0, KIND_WRITE);
+                continue;
+            end
+            if (order_chunk[i] == -2) begin
+                add_packet(order_id[i], ($urandom_range(0, 1) == 0) ? 0 : $urandom_range(0, 63),
+                           KIND_OUTSIDE);
+                cover_flush_pkt++;
                 continue;
             end
             kind = KIND_EXACT;
@@ -442,16 +470,16 @@ module dma_m2h_bench (
             end
             if (kind == KIND_OUTSIDE) begin
                 int chunks;
-                chunks = (int'(cmd_len[order_id[i]]) + 4095) / 4096;
-                if (chunks < 32) begin
-                    add_packet(order_id[i], $urandom_range(chunks, 31), KIND_OUTSIDE);
+                chunks = chunk_count(order_id[i]);
+                if (chunks < 64) begin
+                    add_packet(order_id[i], $urandom_range(chunks, 63), KIND_OUTSIDE);
                 end
                 kind = KIND_EXACT;
             end
             add_packet(order_id[i], order_chunk[i], kind);
             // Now and then the FTL gives the done in the middle of the command's only packet
             if (kind == KIND_EXACT && cmd_left[order_id[i]] == 1 && pkt_beats[$] > 2 &&
-                (int'(cmd_len[order_id[i]]) <= 4096) && $urandom_range(0, 99) < mid_done_pct) begin
+                chunk_count(order_id[i]) == 1 && $urandom_range(0, 99) < mid_done_pct) begin
                 pkt_mid_done[$] = $urandom_range(1, pkt_beats[$] - 2);
                 cmd_early_done[order_id[i]] = 1;
             end
@@ -563,7 +591,7 @@ module dma_m2h_bench (
                     s_axis_m2h_tvalid <= 1'b1;
                     s_axis_m2h_tdata  <= pkt_data[0][src_beat];
                     s_axis_m2h_tid    <= pkt_tag[0];
-                    s_axis_m2h_tuser  <= 5'(pkt_chunk[0]);
+                    s_axis_m2h_tuser  <= 6'(pkt_chunk[0]);
                     s_axis_m2h_tlast  <= (src_beat == pkt_beats[0] - 1);
                 end else begin
                     s_axis_m2h_tvalid <= 1'b0;
@@ -982,6 +1010,7 @@ module dma_m2h_bench (
         cmd_tag[id] = 7'($urandom_range(0, 127));
         cmd_len[id] = 18'(beats * 32);
         cmd_off[id] = 12'($urandom_range(0, 1023) * 4);
+        cmd_uoff[id] = 0;
         for (int p = 0; p < MAX_PAGES; p++) begin
             cmd_page[id][p] = {$urandom, $urandom} >> 12;
         end
@@ -1274,6 +1303,7 @@ module dma_m2h_bench (
                 cmd_tag[id] = 7'(i);
                 cmd_len[id] = 18'd4096;
                 cmd_off[id] = 12'(i * 4);
+                cmd_uoff[id] = 0;
                 for (int p = 0; p < MAX_PAGES; p++) begin
                     cmd_page[id][p] = {$urandom, $urandom} >> 12;
                 end
@@ -1386,7 +1416,7 @@ module dma_m2h_bench (
             s_axis_m2h_tvalid <= 1'b1;
             s_axis_m2h_tdata  <= pkt_data[0][0];
             s_axis_m2h_tid    <= pkt_tag[0];
-            s_axis_m2h_tuser  <= 5'(pkt_chunk[0]);
+            s_axis_m2h_tuser  <= 6'(pkt_chunk[0]);
             s_axis_m2h_tlast  <= (pkt_beats[0] == 1);
             rst <= 0;
             @(posedge clk);
@@ -1410,11 +1440,13 @@ module dma_m2h_bench (
                  cover_write_pkt, cover_mid_done);
         $display("m2h: %0d cycles a held Write was shown, %0d cycles a done fault waited",
                  cover_held_shown, cover_evt_wait);
+        $display("m2h: %0d packets of Flush tags", cover_flush_pkt);
         check(cover_held != 0 && cover_bypass != 0 && cover_uncovered != 0 && cover_early != 0 &&
               cover_excess != 0 && cover_cancel != 0 && cover_stop_drop != 0 && cover_owed != 0,
               "a corner case was never reached");
         check(cover_stray_pkt != 0 && cover_stray_done != 0 && cover_same_cycle != 0 &&
-              cover_write_pkt != 0 && cover_mid_done != 0 && cover_held_shown != 0,
+              cover_write_pkt != 0 && cover_mid_done != 0 && cover_held_shown != 0 &&
+              cover_flush_pkt != 0,
               "a tag-at-the-FTL case was never reached");
         $display("m2h: %0d passed, %0d failed after %0d cycles", passed, failed, cycle);
         finished = 1;
