@@ -86,13 +86,14 @@ unit through more than one level of simple gating, and every valid and ready out
 is low while ``rst`` is high.
 
 ``ctl_stop`` (level) stops new work during a controller reset: the tracker
-dispatches nothing, the PRP walker starts no media command or list read, H2M issues
-no new data read and finishes its open packet with filler beats flagged as errors,
-M2H issues no new write and sinks incoming beats and dones, and both AXI units hold
-new AR and AW while finishing started bursts. ``ctl_clear`` is a one-cycle pulse,
-given only while ``ctl_stop`` is high and every unit reports idle; every unit then
-returns its control state (valid bits, tags, counters, FIFOs, pending bits) to the
-value after reset. Memory contents and configuration are kept.
+dispatches nothing, the PRP walker starts no media command or list read, H2M starts
+no new chunk and sends every started one (finishing a chunk whose second read was
+withdrawn with filler beats flagged as errors), M2H issues no new write and sinks
+incoming beats and dones, and both AXI units hold new AR and AW while finishing
+started bursts. ``ctl_clear`` is a one-cycle pulse, given only while ``ctl_stop`` is
+high and every unit reports idle; every unit then returns its control state (valid
+bits, tags, counters, FIFOs, pending bits) to the value after reset. Memory
+contents, configuration and the H2M credit count are kept.
 
 Interfaces between units
 ------------------------
@@ -162,16 +163,18 @@ Dispatch (tracker to PRP walker)
     ``disp_valid`` only from an empty output register. It holds one list credit,
     taken when it loads a listed command and returned by ``prp_list_done``, and
     loads a listed command only with the credit, a long list only while
-    ``prp_slot_free`` is also high. Every other command goes to the firmware
+    ``prp_slot_free`` is also high, and a long Write only while
+    ``prp_write_slot_ok`` is high as well. Every other command goes to the firmware
     mailbox.
 
 List path state (PRP walker to tracker)
     ``prp_list_done`` pulses once for every command accepted with a list class,
     when it has left the walker (issued, or rejected by the check or the list
-    walk). ``prp_slot_free`` (registered) is high when a pool slot is free. The
-    credit keeps at most one listed command in the walker, and slots are only
-    taken by that command, so a slot seen free when the tracker loads a long list
-    is still free when the walker allocates it.
+    walk). ``prp_slot_free`` (registered) is high when a pool slot is free.
+    ``prp_write_slot_ok`` (registered) is high when a slot is free and Writes hold
+    fewer than four slots. The credit keeps at most one listed command in the
+    walker, and slots are only taken by that command, so a slot seen free when the
+    tracker loads a long list is still free when the walker allocates it.
 
 Command store access (PRP walker or registers to tracker)
     ``*_cmd_req_addr`` is ``{tag, half}``; a read's response is that 256-bit word.
@@ -194,8 +197,10 @@ Short lists in the command store
     touched.
 
 Tag table (PRP walker to tracker)
-    ``ttw`` writes the byte length, the PRP slot and the Write flag of a tag;
-    ``ttr`` reads them back.
+    ``ttw`` writes the byte length, the unit offset, the PRP slot and the Write
+    flag of a tag, and ``ttr`` reads them back. The unit offset is the number of
+    512-byte sectors of the first 4 KiB unit before SLBA, taken when the command
+    is checked, with the LBADS that sized it.
 
 Rejection (PRP walker to tracker)
     The walker's rejection register is fed by the check stage and the list path
@@ -208,19 +213,24 @@ Write start (PRP walker to H2M)
     command is accepted (valid and ready of ``m_media_cmd`` gated with the Write
     opcode). H2M keeps a 128-bit pending vector and starts pending Writes round
     robin by tag, so it never refuses a Write. The Write whose done M2H holds
-    (``m2h_held_valid``, ``m2h_held_tag``) is started first. H2M starts the reads
-    of a chunk only when no chunk of its own is started and unsent, and only in a
-    cycle where ``m_axis_h2m_tready`` is high while ``tvalid`` is low, because a
-    refused R beat of ID 2 would stop the fetch and list reads behind it.
+    (``m2h_held_valid``, ``m2h_held_tag``) is started first. H2M offers the first
+    read of a chunk only with an FTL credit in hand (``h2m_credit``), and the
+    chunk starts, using the credit, when that read is accepted. Up to 8 started
+    chunks (16 reads) are outstanding, and each becomes one packet. Because the FTL
+    reserved room for every started chunk, it takes each beat within 16 cycles, so
+    an R beat of ID 2 never holds up the fetch and list reads behind it for long.
 
 Chunk resolution (H2M or M2H to PRP walker)
-    A request names a tag and a 4 KiB chunk index. The response gives at most two
+    A request names a tag and a 6-bit chunk index, counted in the namespace's 4 KiB
+    units from the unit of the command's first LBA. The response gives at most two
     host segments, each inside one host page: ``addr0``/``len0`` and ``addr1``/
-    ``len1`` (``len1`` is 0 when there is one). ``len0 + len1`` is the chunk length
-    (4,096 except for the last chunk), and ``*_res_rsp_last`` marks the command's
-    last chunk. ``*_res_rsp_err`` is set, and no segment given, when the chunk lies
-    past the command's length or the tag has no data, and on the M2H port also
-    when the tag is a Write.
+    ``len1`` (``len1`` is 0 when there is one). ``len0 + len1`` is the chunk length,
+    a multiple of 512 bytes of at most 4,096, shorter for the first chunk when the
+    command starts inside a unit and for the last one. ``*_res_rsp_last`` marks the
+    command's last chunk. ``*_res_rsp_err`` is set, and no segment given, when the
+    chunk starts at or past the end of the command's data (so for every chunk of a
+    tag without data), and on the M2H port also when the tag is a Write. The low 5
+    address bits of ``addr0`` are PRP1's in every chunk of a command.
 
 Open writes (H2M to M2H)
     ``h2m_open[t]`` is high from the cycle ``h2m_cmd`` names Write t until the last
@@ -293,8 +303,8 @@ Firmware post (registers to tracker)
 
 Idle reports (to registers)
     ``rd_idle``: no read outstanding. ``wr_idle``: no write accepted and unacknowledged
-    and no burst open. ``h2m_idle``: no packet open and no read outstanding.
-    ``m2h_idle``: no packet or burst open.
+    and no burst open. ``h2m_idle``: no started chunk left to send and no read
+    outstanding. ``m2h_idle``: no packet or burst open.
 
 Media dispatch
 --------------
@@ -307,13 +317,15 @@ needs itself. Mailbox commands never wait for media dispatch.
 
 The dispatch queue (16 places, fetch order) keeps the release rule and nothing
 else. Its head leaves whenever the release count is not zero and ``ctl_stop`` is
-low. A mailbox head sets its tag's mailbox pending bit as before. A media head sets
-the tag's two-bit dispatch state to plain, short list or long list. A pick stage
-takes the lowest eligible tag above the last pick, else the lowest eligible tag
-(``rnv_rr_find``, as in the mailbox), and loads it into the empty
-``disp_*`` register, clearing its state. Plain tags are always eligible, short
-lists while the tracker holds the list credit, long lists while ``prp_slot_free``
-is also high.
+low. Each tag has a three-bit wait state. A mailbox head sets it to mailbox
+pending, and a media head to plain, short list, long Read or long Write. A pick
+stage takes the lowest eligible tag above the last pick, else the lowest eligible
+tag (``rnv_rr_find``, as in the mailbox), and loads it into the empty ``disp_*``
+register, clearing its state. Plain tags are always eligible, short lists while
+the tracker holds the list credit, long lists while ``prp_slot_free`` is also high,
+and long Writes only while ``prp_write_slot_ok`` is high as well. So Writes hold at
+most four of the eight list slots, and a long Read passes any long Write that
+waits for its share.
 
 While any tag waits in dispatch state, ``rsv_avail_io`` keeps four tags back from
 the I/O SQs, so an admin command always finds a tag even when the FTL takes no
@@ -338,7 +350,7 @@ reject          a register fed by the check stage and the list path, round robin
 
 Only one command is on the list path at a time, so the list reads of one command
 do not hold back plain commands, and a long list is never loaded while no slot is
-free. The issue stage waits only for ``m_media_cmd_ready``, which
+free. The walker keeps a Write bit per slot, which gives ``prp_write_slot_ok``. The issue stage waits only for ``m_media_cmd_ready``, which
 every media command needs. It no longer waits for H2M, because the Write start is
 a pulse into H2M's pending vector.
 

@@ -30,7 +30,8 @@ module rnv_prp_check (
     output wire                        tok_list,
     output wire                        tok_short,
     output wire [                 5:0] tok_entries,
-    output wire [     `RNV_ADDR_W-4:0] tok_list_qword
+    output wire [     `RNV_ADDR_W-4:0] tok_list_qword,
+    output wire [                 2:0] tok_unit_offset
 );
 
     localparam [2:0] ST_IDLE = 3'd0;
@@ -61,12 +62,14 @@ module rnv_prp_check (
     reg                      list_reg;
     reg                      short_reg;
     reg  [              5:0] entries_reg;
+    reg  [              2:0] unit_offset_reg;
 
     // Both command words seen through the 512-bit field map
     /* verilator lint_off UNUSEDSIGNAL */
     // Each word carries fields the walker never looks at.
     wire [   `RNV_CMD_W-1:0] cmd_view = {cmd_rsp_data, cmd_rsp_data};
     wire [  `RNV_ADDR_W-1:0] rsp_prp1 = cmd_view[`RNV_CMD_PRP1];
+    wire [             63:0] rsp_slba = cmd_view[`RNV_CMD_SLBA];
     /* verilator lint_on UNUSEDSIGNAL */
 
     wire [   `RNV_OPC_W-1:0] rsp_opcode = cmd_view[`RNV_CMD_OPC];
@@ -77,21 +80,22 @@ module rnv_prp_check (
 
     wire                     take = disp_valid && disp_ready;
 
-    assign disp_ready     = live && !ctl_stop && (state_reg == ST_IDLE);
-    assign cmd_req        = req_reg;
-    assign cmd_addr       = {tag_reg, state_reg == ST_WORD1};
-    assign tok_valid      = (state_reg == ST_HOLD);
-    assign tok_tag        = tag_reg;
-    assign tok_opcode     = opcode_reg[`RNV_MEDIA_OPC_W-1:0];
-    assign tok_nsid       = nsid_reg;
-    assign tok_len        = len_reg;
-    assign tok_reject     = reject_reg;
-    assign tok_status     = status_reg;
-    assign tok_listed     = (class_reg != `RNV_CLASS_PLAIN);
-    assign tok_list       = list_reg;
-    assign tok_short      = short_reg;
-    assign tok_entries    = entries_reg;
-    assign tok_list_qword = prp2_reg[`RNV_ADDR_W-1:3];
+    assign disp_ready      = live && !ctl_stop && (state_reg == ST_IDLE);
+    assign cmd_req         = req_reg;
+    assign cmd_addr        = {tag_reg, state_reg == ST_WORD1};
+    assign tok_valid       = (state_reg == ST_HOLD);
+    assign tok_tag         = tag_reg;
+    assign tok_opcode      = opcode_reg[`RNV_MEDIA_OPC_W-1:0];
+    assign tok_nsid        = nsid_reg;
+    assign tok_len         = len_reg;
+    assign tok_reject      = reject_reg;
+    assign tok_status      = status_reg;
+    assign tok_listed      = (class_reg != `RNV_CLASS_PLAIN);
+    assign tok_list        = list_reg;
+    assign tok_short       = short_reg;
+    assign tok_entries     = entries_reg;
+    assign tok_list_qword  = prp2_reg[`RNV_ADDR_W-1:3];
+    assign tok_unit_offset = unit_offset_reg;
 
     // Size from the full NLB, then span and page count
     wire is_data = (opcode_reg == `RNV_OPC_READ) || (opcode_reg == `RNV_OPC_WRITE);
@@ -102,6 +106,18 @@ module rnv_prp_check (
     wire two_pages = (pages == 7'd2);
     wire list_pages = (pages > 7'd2);
     wire short_pages = (pages < 7'd5);
+
+    // Count the sectors of the first 4 KiB unit before SLBA, with the LBADS that sizes the
+    // command. unit_offset_reg holds SLBA bits 2:0 until the size stage.
+    reg [2:0] unit_offset;
+    always @(*) begin
+        case (cfg_lbads)
+            4'd9:    unit_offset = unit_offset_reg;
+            4'd10:   unit_offset = {unit_offset_reg[1:0], 1'b0};
+            4'd11:   unit_offset = {unit_offset_reg[0], 2'b00};
+            default: unit_offset = 3'd0;
+        endcase
+    end
 
     // Class by the tracker's rule, from the full size
     reg [`RNV_CLASS_W-1:0] own_class;
@@ -203,12 +219,14 @@ module rnv_prp_check (
             offset_reg <= rsp_prp1[11:0];
         end
         if (state_reg == ST_WORD1 && cmd_rsp_valid) begin
-            nlb_reg  <= cmd_view[`RNV_CMD_NLB];
-            prp2_reg <= cmd_view[`RNV_CMD_PRP2];
+            nlb_reg         <= cmd_view[`RNV_CMD_NLB];
+            prp2_reg        <= cmd_view[`RNV_CMD_PRP2];
+            unit_offset_reg <= rsp_slba[2:0];
         end
         if (state_reg == ST_SIZE) begin
-            over_mdts_reg <= (size > `RNV_MDTS_BYTES);
-            len_reg       <= is_data ? size[`RNV_LEN_W-1:0] : {`RNV_LEN_W{1'b0}};
+            over_mdts_reg   <= (size > `RNV_MDTS_BYTES);
+            len_reg         <= is_data ? size[`RNV_LEN_W-1:0] : {`RNV_LEN_W{1'b0}};
+            unit_offset_reg <= is_data ? unit_offset : 3'd0;
         end
         if (state_reg == ST_CHECK) begin
             reject_reg  <= check_reject;

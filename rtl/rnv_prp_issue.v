@@ -13,10 +13,12 @@ module rnv_prp_issue (
     input  wire [`RNV_MEDIA_OPC_W-1:0] plain_opcode,
     input  wire [                31:0] plain_nsid,
     input  wire [      `RNV_LEN_W-1:0] plain_len,
+    input  wire [                 2:0] plain_unit_offset,
     input  wire                        listed_valid,
     output wire                        listed_take,
     input  wire [      `RNV_TAG_W-1:0] listed_tag,
     input  wire [      `RNV_LEN_W-1:0] listed_len,
+    input  wire [                 2:0] listed_unit_offset,
     input  wire                        listed_write,
     input  wire [     `RNV_SLOT_W-1:0] listed_slot,
     input  wire                        listed_slot_valid,
@@ -29,6 +31,7 @@ module rnv_prp_issue (
     input  wire                        ttw_ready,
     output wire [      `RNV_TAG_W-1:0] ttw_tag,
     output wire [      `RNV_LEN_W-1:0] ttw_len,
+    output wire [                 2:0] ttw_unit_offset,
     output wire [     `RNV_SLOT_W-1:0] ttw_slot,
     output wire                        ttw_slot_valid,
     output wire                        ttw_write,
@@ -56,6 +59,7 @@ module rnv_prp_issue (
     reg [`RNV_MEDIA_OPC_W-1:0] opcode_reg;
     reg [31:0] nsid_reg;
     reg [`RNV_LEN_W-1:0] len_reg;
+    reg [2:0] unit_offset_reg;
     reg [`RNV_SLOT_W-1:0] slot_reg;
     reg slot_valid_reg;
     reg req_reg;
@@ -91,6 +95,7 @@ module rnv_prp_issue (
     assign ttw_valid          = ttw_valid_reg;
     assign ttw_tag            = tag_reg;
     assign ttw_len            = len_reg;
+    assign ttw_unit_offset    = unit_offset_reg;
     assign ttw_slot           = slot_reg;
     assign ttw_slot_valid     = slot_valid_reg;
     assign ttw_write          = (m_media_cmd_opcode == OPC_WRITE);
@@ -164,15 +169,17 @@ module rnv_prp_issue (
                 tag_reg <= listed_tag;
                 opcode_reg     <= listed_write ? OPC_WRITE[`RNV_MEDIA_OPC_W-1:0] : OPC_READ[`RNV_MEDIA_OPC_W-1:0];
                 len_reg <= listed_len;
+                unit_offset_reg <= listed_unit_offset;
                 slot_reg <= listed_slot;
                 slot_valid_reg <= listed_slot_valid;
             end else begin
-                tag_reg        <= plain_tag;
-                opcode_reg     <= plain_opcode;
-                nsid_reg       <= plain_nsid;
-                len_reg        <= plain_len;
-                slot_reg       <= {`RNV_SLOT_W{1'b0}};
-                slot_valid_reg <= 1'b0;
+                tag_reg         <= plain_tag;
+                opcode_reg      <= plain_opcode;
+                nsid_reg        <= plain_nsid;
+                len_reg         <= plain_len;
+                unit_offset_reg <= plain_unit_offset;
+                slot_reg        <= {`RNV_SLOT_W{1'b0}};
+                slot_valid_reg  <= 1'b0;
             end
         end
         if (cmd_rsp_valid) begin

@@ -14,6 +14,7 @@ module rnv_prp_list (
     input  wire                                 start_short,
     input  wire [                          5:0] start_entries,
     input  wire [              `RNV_ADDR_W-4:0] start_qword,
+    input  wire [                          2:0] start_unit_offset,
     output wire                                 idle,
     output wire                                 ready_valid,
     input  wire                                 ready_take,
@@ -21,6 +22,7 @@ module rnv_prp_list (
     input  wire                                 fail_take,
     output wire [               `RNV_TAG_W-1:0] hold_tag,
     output wire [               `RNV_LEN_W-1:0] hold_len,
+    output wire [                          2:0] hold_unit_offset,
     output wire                                 hold_write,
     output wire [              `RNV_SLOT_W-1:0] hold_slot,
     output wire                                 hold_slot_valid,
@@ -46,7 +48,9 @@ module rnv_prp_list (
     input  wire                                 tag_free_valid,
     input  wire [               `RNV_TAG_W-1:0] tag_free_tag,
     output wire                                 slot_free,
+    output wire                                 write_slot_ok,
     output wire [           `RNV_NUM_SLOTS-1:0] slot_busy,
+    output wire [           `RNV_NUM_SLOTS-1:0] slot_write,
     output wire [`RNV_NUM_SLOTS*`RNV_TAG_W-1:0] slot_owner_flat,
     output wire                                 slot_alloc,
     output wire [              `RNV_SLOT_W-1:0] slot_alloc_idx,
@@ -68,12 +72,14 @@ module rnv_prp_list (
     localparam MAX_BURST = 4'd8;
     localparam SHORT_LANES = 3;
     localparam [`RNV_STATUS_W-1:0] STATUS_OFFSET = `RNV_ST_PRP_OFFSET | (15'd1 << `RNV_ST_DNR_BIT);
+    localparam [`RNV_SLOT_W:0] WRITE_SLOTS = `RNV_WRITE_SLOTS;
 
     integer                      i;
 
     reg     [               2:0] state_reg;
     reg     [    `RNV_TAG_W-1:0] tag_reg;
     reg     [    `RNV_LEN_W-1:0] len_reg;
+    reg     [               2:0] unit_offset_reg;
     reg                          write_reg;
     reg                          short_reg;
     reg     [   `RNV_SLOT_W-1:0] slot_reg;
@@ -102,6 +108,9 @@ module rnv_prp_list (
     reg     [`RNV_NUM_SLOTS-1:0] slot_busy_reg;
     reg     [`RNV_NUM_SLOTS-1:0] slot_busy_next;
     reg                          slot_free_reg;
+    reg     [`RNV_NUM_SLOTS-1:0] slot_write_reg;
+    reg     [`RNV_NUM_SLOTS-1:0] slot_write_next;
+    reg                          write_ok_reg;
     reg     [    `RNV_TAG_W-1:0] owner_reg                  [0:`RNV_NUM_SLOTS-1];
 
     // Lowest free slot
@@ -116,7 +125,20 @@ module rnv_prp_list (
         end
     end
 
-    wire alloc = (state_reg == ST_SLOT) && free_any;
+    // Count the slots held by Writes
+    reg [`RNV_SLOT_W:0] write_count;
+    reg [`RNV_SLOT_W:0] write_count_next;
+    always @(*) begin
+        write_count      = {(`RNV_SLOT_W + 1) {1'b0}};
+        write_count_next = {(`RNV_SLOT_W + 1) {1'b0}};
+        for (i = 0; i < `RNV_NUM_SLOTS; i = i + 1) begin
+            write_count      = write_count + {{`RNV_SLOT_W{1'b0}}, slot_busy_reg[i] && slot_write_reg[i]};
+            write_count_next = write_count_next + {{`RNV_SLOT_W{1'b0}}, slot_busy_next[i] && slot_write_next[i]};
+        end
+    end
+
+    wire write_room = (write_count < WRITE_SLOTS);
+    wire alloc = (state_reg == ST_SLOT) && free_any && (!write_reg || write_room);
 
     // Plan the entries of one list page
     wire [8:0] page_qword = seg_qword_reg[8:0];
@@ -202,6 +224,7 @@ module rnv_prp_list (
     assign fail_valid = (state_reg == ST_FAIL);
     assign hold_tag = tag_reg;
     assign hold_len = len_reg;
+    assign hold_unit_offset = unit_offset_reg;
     assign hold_write = write_reg;
     assign hold_slot = slot_reg;
     assign hold_slot_valid = !short_reg;
@@ -218,7 +241,9 @@ module rnv_prp_list (
     assign lane_idx = lane_idx_reg;
     assign lane_data = stg_data_reg[{lane_idx_reg, 6'd0}+:64];
     assign slot_free = slot_free_reg;
+    assign write_slot_ok = write_ok_reg;
     assign slot_busy = slot_busy_reg;
+    assign slot_write = slot_write_reg;
     assign slot_alloc = alloc;
     assign slot_alloc_idx = free_idx;
     assign beats_out = beats_out_reg;
@@ -329,14 +354,15 @@ module rnv_prp_list (
     // Walk datapath
     always @(posedge clk) begin
         if (state_reg == ST_IDLE && start_valid) begin
-            tag_reg       <= start_tag;
-            len_reg       <= start_len;
-            write_reg     <= start_write;
-            short_reg     <= start_short;
-            rem_reg       <= start_entries;
-            seg_qword_reg <= start_qword;
-            entry_reg     <= 5'd0;
-            lane_idx_reg  <= 2'd0;
+            tag_reg         <= start_tag;
+            len_reg         <= start_len;
+            unit_offset_reg <= start_unit_offset;
+            write_reg       <= start_write;
+            short_reg       <= start_short;
+            rem_reg         <= start_entries;
+            seg_qword_reg   <= start_qword;
+            entry_reg       <= 5'd0;
+            lane_idx_reg    <= 2'd0;
         end
         if (alloc) begin
             slot_reg <= free_idx;
@@ -408,17 +434,28 @@ module rnv_prp_list (
         end
     end
 
-    always @(posedge clk) begin
-        if (rst || clear) begin
-            slot_busy_reg <= {`RNV_NUM_SLOTS{1'b0}};
-            slot_free_reg <= 1'b1;
-        end else begin
-            slot_busy_reg <= slot_busy_next;
-            slot_free_reg <= ~&slot_busy_next;
+    // Mark the slot of a Write. A free slot's bit is never counted, so no free clears it.
+    always @(*) begin
+        slot_write_next = slot_write_reg;
+        if (alloc) begin
+            slot_write_next[free_idx] = write_reg;
         end
     end
 
     always @(posedge clk) begin
+        if (rst || clear) begin
+            slot_busy_reg <= {`RNV_NUM_SLOTS{1'b0}};
+            slot_free_reg <= 1'b1;
+            write_ok_reg  <= 1'b1;
+        end else begin
+            slot_busy_reg <= slot_busy_next;
+            slot_free_reg <= ~&slot_busy_next;
+            write_ok_reg  <= ~&slot_busy_next && (write_count_next < WRITE_SLOTS);
+        end
+    end
+
+    always @(posedge clk) begin
+        slot_write_reg <= slot_write_next;
         if (alloc) begin
             owner_reg[free_idx] <= tag_reg;
         end

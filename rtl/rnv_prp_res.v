@@ -30,6 +30,7 @@ module rnv_prp_res (
     input  wire [   `RNV_SLOT_W-1:0] ttr_rsp_slot,
     input  wire                      ttr_rsp_slot_valid,
     input  wire                      ttr_rsp_write,
+    input  wire [               2:0] ttr_rsp_unit_offset,
     output wire                      cmd_req,
     output wire [      `RNV_TAG_W:0] cmd_addr,
     input  wire                      cmd_gnt,
@@ -45,14 +46,20 @@ module rnv_prp_res (
 
     localparam PORT_H2M = 1'b0;
     localparam PORT_M2H = 1'b1;
-    localparam [`RNV_SEG_LEN_W-1:0] PAGE_BYTES = 13'd4096;
+    localparam SEG_W = `RNV_SEG_LEN_W;
+    localparam END_W = `RNV_LEN_W + 1;
+    localparam [SEG_W-1:0] PAGE_BYTES = 13'd4096;
+    localparam [`RNV_CHUNK_W-1:0] INDEX_ONE = 1;
+    localparam [`RNV_CHUNK_W-1:0] INDEX_TWO = 2;
+    localparam [`RNV_CHUNK_W-1:0] INDEX_THREE = 3;
+    localparam [`RNV_CHUNK_W-1:0] INDEX_FOUR = 4;
 
     // Requests waiting per port
     reg  [               1:0] pend_valid_reg;
     reg  [    `RNV_TAG_W-1:0] pend_tag_reg                                            [0:1];
     reg  [  `RNV_CHUNK_W-1:0] pend_chunk_reg                                          [0:1];
 
-    // Request in service
+    // Request in service. The split replaces the chunk index by the page index of segment 0.
     reg                       busy_reg;
     reg                       port_reg;
     reg  [    `RNV_TAG_W-1:0] tag_reg;
@@ -61,10 +68,9 @@ module rnv_prp_res (
     reg                       ttr_wait_reg;
     reg                       ttr_discard_reg;
     reg                       have_tt_reg;
-    reg  [    `RNV_LEN_W-1:0] len_reg;
+    reg  [               2:0] unit_offset_reg;
     reg  [   `RNV_SLOT_W-1:0] slot_reg;
     reg                       slot_valid_reg;
-    reg                       write_reg;
     reg                       w0_send_reg;
     reg                       have_w0_reg;
     reg                       planned_reg;
@@ -77,13 +83,13 @@ module rnv_prp_res (
     reg                       e1_pend_reg;
     reg                       e1_read_reg;
 
-    // Response fields, filled in as the pieces arrive
+    // Response fields, filled in as the pieces arrive. len0_reg holds the whole chunk until the split.
     reg                       err_reg;
     reg                       last_reg;
     reg  [   `RNV_ADDR_W-1:0] addr0_reg;
-    reg  [`RNV_SEG_LEN_W-1:0] len0_reg;
+    reg  [         SEG_W-1:0] len0_reg;
     reg  [  `RNV_ADDR_W-1:12] page1_reg;
-    reg  [`RNV_SEG_LEN_W-1:0] len1_reg;
+    reg  [         SEG_W-1:0] len1_reg;
 
     // Pick a waiting port
     wire [               1:0] arb_grant;
@@ -125,48 +131,51 @@ module rnv_prp_res (
     wire w0_rsp = cmd_rsp_valid && !have_w0_reg;
     wire w1_rsp = cmd_rsp_valid && have_w0_reg;
 
-    // Plan as soon as the length and PRP1 are known
-    wire tt_now = have_tt_reg || tt_rsp;
-    wire [`RNV_LEN_W-1:0] len_now = have_tt_reg ? len_reg : ttr_rsp_len;
-    wire slot_valid_now = have_tt_reg ? slot_valid_reg : ttr_rsp_slot_valid;
-    wire write_now = have_tt_reg ? write_reg : ttr_rsp_write;
-    wire [11:0] offset_now = have_w0_reg ? addr0_reg[11:0] : rsp_prp1[11:0];
-    wire plan = busy_reg && !planned_reg && tt_now && (have_w0_reg || w0_rsp);
+    // Size the chunk in the cycle the table answers. Counted from the start of the first
+    // unit, the data runs from the unit offset to end_pos, and chunk k is its part in unit k.
+    wire chunk_zero = (chunk_reg == {`RNV_CHUNK_W{1'b0}});
+    wire [`RNV_CHUNK_W:0] chunk_after = {1'b0, chunk_reg} + {{`RNV_CHUNK_W{1'b0}}, 1'b1};
+    wire [SEG_W-1:0] unit_bytes = {1'b0, ttr_rsp_unit_offset, 9'd0};
+    wire [END_W-1:0] end_pos = {1'b0, ttr_rsp_len} + {{(END_W - SEG_W) {1'b0}}, unit_bytes};
+    wire [END_W-1:0] chunk_start = {{(END_W - `RNV_CHUNK_W - 12) {1'b0}}, chunk_reg, 12'd0};
+    wire [END_W-1:0] chunk_stop = {{(END_W - `RNV_CHUNK_W - 13) {1'b0}}, chunk_after, 12'd0};
+    wire size_outside = chunk_zero ? (ttr_rsp_len == {`RNV_LEN_W{1'b0}}) : (chunk_start >= end_pos);
+    wire size_err = size_outside || ((port_reg == PORT_M2H) && ttr_rsp_write);
+    wire size_last = (chunk_stop >= end_pos);
+    wire [SEG_W-1:0] tail_bytes = (end_pos[11:0] == 12'd0) ? PAGE_BYTES : {1'b0, end_pos[11:0]};
+    wire [SEG_W-1:0] whole_bytes = size_last ? tail_bytes : PAGE_BYTES;
+    wire [SEG_W-1:0] chunk_bytes = whole_bytes - (chunk_zero ? unit_bytes : {SEG_W{1'b0}});
 
-    // Chunk lengths from the command length and PRP1 offset
-    wire plan_err = ({1'b0, chunk_reg, 12'd0} >= len_now) || ((port_reg == PORT_M2H) && write_now);
-    wire plan_last = ({1'b0, chunk_reg, 12'd0} + 18'd4096 >= len_now);
-    wire [5:0] rem_pages = len_now[`RNV_LEN_W-1:12] - {1'b0, chunk_reg};
-    wire chunk_full = (rem_pages != 6'd0);
-    wire [`RNV_SEG_LEN_W-1:0] first_len = PAGE_BYTES - {1'b0, offset_now};
-    wire [`RNV_SEG_LEN_W-1:0] tail_end = {1'b0, offset_now} + {1'b0, len_now[11:0]};
-    wire tail_spill = (tail_end > PAGE_BYTES);
-    reg [`RNV_SEG_LEN_W-1:0] plan_len0;
-    reg [`RNV_SEG_LEN_W-1:0] plan_len1;
-    always @(*) begin
-        if (plan_err) begin
-            plan_len0 = {`RNV_SEG_LEN_W{1'b0}};
-            plan_len1 = {`RNV_SEG_LEN_W{1'b0}};
-        end else if (chunk_full) begin
-            plan_len0 = first_len;
-            plan_len1 = {1'b0, offset_now};
-        end else if (tail_spill) begin
-            plan_len0 = first_len;
-            plan_len1 = {1'b0, tail_end[11:0]};
-        end else begin
-            plan_len0 = {1'b0, len_now[11:0]};
-            plan_len1 = {`RNV_SEG_LEN_W{1'b0}};
-        end
-    end
+    // Split at the host page boundary once the size and PRP1 are registered. Every chunk
+    // after the first starts on a sector boundary of its unit, so its host offset keeps the
+    // PRP1 bits below the sector and moves back one page when the sector count borrows.
+    wire plan = busy_reg && !planned_reg && have_tt_reg && have_w0_reg;
+    wire [2:0] prp1_sector = addr0_reg[11:9];
+    wire borrow = !chunk_zero && (prp1_sector < unit_offset_reg);
+    wire [2:0] seg_sector = prp1_sector - unit_offset_reg;
+    wire [11:0] seg_offset = chunk_zero ? addr0_reg[11:0] : {seg_sector, addr0_reg[8:0]};
+    wire [`RNV_CHUNK_W-1:0] page_index = chunk_reg - {{(`RNV_CHUNK_W - 1) {1'b0}}, borrow};
+    wire [SEG_W:0] seg_end = {1'b0, len0_reg} + {2'b00, seg_offset};
+    wire seg_fits = (seg_end <= {1'b0, PAGE_BYTES});
+    wire [SEG_W-1:0] seg_room = PAGE_BYTES - {1'b0, seg_offset};
+    wire plan_second = !err_reg && !seg_fits;
+    wire [SEG_W-1:0] plan_len0 = err_reg ? {SEG_W{1'b0}} : (seg_fits ? len0_reg : seg_room);
+    wire [SEG_W-1:0] plan_len1 = plan_second ? {1'b0, seg_end[11:0]} : {SEG_W{1'b0}};
 
-    wire plan_second = (plan_len1 != {`RNV_SEG_LEN_W{1'b0}});
-    wire chunk_zero = (chunk_reg == 5'd0);
-    wire chunk_one = (chunk_reg == 5'd1);
-    wire need_w1 = !plan_err && !slot_valid_now && (chunk_one || (chunk_zero && plan_second));
-    wire need_e0 = !plan_err && slot_valid_now && (chunk_reg != {`RNV_CHUNK_W{1'b0}});
-    wire need_e1 = !plan_err && slot_valid_now && plan_second;
+    // Word 0 pages were taken by chunk index, pages 2 and 3 move by the borrow
+    wire page3_from_b = (chunk_reg == INDEX_THREE) && !borrow;
+    wire page2_from_a = (chunk_reg == INDEX_TWO) && borrow;
+
+    wire page_zero = (page_index == {`RNV_CHUNK_W{1'b0}});
+    wire page_one = (page_index == INDEX_ONE);
+    wire need_w1 = !err_reg && !slot_valid_reg && (page_one || (page_zero && plan_second));
+    wire need_e0 = !err_reg && slot_valid_reg && !page_zero;
+    wire need_e1 = plan_second && slot_valid_reg;
 
     wire complete = busy_reg && planned_reg && !w1_pend_reg && !e0_pend_reg && !e1_pend_reg;
+
+    // Pool entry p - 1 holds page p. An entry read for segment 1 is at most 31.
+    wire [4:0] entry_index = e0_send_reg ? chunk_reg[4:0] - 5'd1 : chunk_reg[4:0];
 
     assign h2m_res_req_ready = live && !pend_valid_reg[PORT_H2M];
     assign m2h_res_req_ready = live && !pend_valid_reg[PORT_M2H];
@@ -183,7 +192,7 @@ module rnv_prp_res (
     assign cmd_req           = w0_send_reg || w1_send_reg || load;
     assign cmd_addr          = {cur_tag, w1_send_reg};
     assign pool_rd           = e0_send_reg || e1_send_reg;
-    assign pool_rd_addr      = {slot_reg, e0_send_reg ? chunk_reg - 5'd1 : chunk_reg};
+    assign pool_rd_addr      = {slot_reg, entry_index};
 
     // Track the pieces of one resolution
     always @(posedge clk) begin
@@ -300,21 +309,23 @@ module rnv_prp_res (
             chunk_reg <= pend_chunk_reg[arb_idx];
         end
         if (tt_rsp) begin
-            len_reg        <= ttr_rsp_len;
-            slot_reg       <= ttr_rsp_slot;
-            slot_valid_reg <= ttr_rsp_slot_valid;
-            write_reg      <= ttr_rsp_write;
+            unit_offset_reg <= ttr_rsp_unit_offset;
+            slot_reg        <= ttr_rsp_slot;
+            slot_valid_reg  <= ttr_rsp_slot_valid;
+            err_reg         <= size_err;
+            last_reg        <= size_last;
+            len0_reg        <= chunk_bytes;
         end
 
-        // Take the pages word 0 holds. Word 1 and pool reads replace the others later.
+        // Take the word 0 pages that chunk k can reach: pages k - 1 to k + 1 without a slot
         if (w0_rsp) begin
             addr0_reg[11:0] <= rsp_prp1[11:0];
             case (chunk_reg)
-                5'd2: begin
+                INDEX_TWO, INDEX_THREE: begin
                     addr0_reg[`RNV_ADDR_W-1:12] <= rsp_page2;
                     page1_reg <= rsp_page3;
                 end
-                5'd3: begin
+                INDEX_FOUR: begin
                     addr0_reg[`RNV_ADDR_W-1:12] <= rsp_page3;
                 end
                 default: begin
@@ -323,8 +334,28 @@ module rnv_prp_res (
                 end
             endcase
         end
+        if (plan) begin
+            chunk_reg <= page_index;
+            len0_reg  <= plan_len0;
+            len1_reg  <= plan_len1;
+            if (err_reg) begin
+                addr0_reg <= {`RNV_ADDR_W{1'b0}};
+            end else begin
+                addr0_reg[11:0] <= seg_offset;
+                if (page3_from_b) begin
+                    addr0_reg[`RNV_ADDR_W-1:12] <= page1_reg;
+                end
+            end
+            if (!plan_second) begin
+                page1_reg <= {(`RNV_ADDR_W - 12) {1'b0}};
+            end else if (page2_from_a) begin
+                page1_reg <= addr0_reg[`RNV_ADDR_W-1:12];
+            end
+        end
+
+        // Word 1 and pool reads replace the pages that word 0 does not hold
         if (w1_rsp) begin
-            if (chunk_one) begin
+            if (chunk_reg == INDEX_ONE) begin
                 addr0_reg[`RNV_ADDR_W-1:12] <= rsp_prp2[`RNV_ADDR_W-1:12];
             end else begin
                 page1_reg <= rsp_prp2[`RNV_ADDR_W-1:12];
@@ -335,18 +366,6 @@ module rnv_prp_res (
         end
         if (e1_read_reg) begin
             page1_reg <= pool_rdata[`RNV_ADDR_W-1:12];
-        end
-        if (plan) begin
-            err_reg  <= plan_err;
-            last_reg <= plan_last;
-            len0_reg <= plan_len0;
-            len1_reg <= plan_len1;
-            if (!plan_second) begin
-                page1_reg <= {(`RNV_ADDR_W - 12) {1'b0}};
-            end
-            if (plan_err) begin
-                addr0_reg <= {`RNV_ADDR_W{1'b0}};
-            end
         end
     end
 

@@ -271,6 +271,7 @@ module rnv_top (
     wire [`RNV_CLASS_W-1:0]                 disp_class;
     wire                                    prp_list_done;
     wire                                    prp_slot_free;
+    wire                                    prp_write_slot_ok;
     wire                                    prp_cmd_req_valid;
     wire                                    prp_cmd_req_ready;
     wire [`RNV_TAG_W:0]                     prp_cmd_req_addr;
@@ -283,6 +284,7 @@ module rnv_top (
     wire                                    ttw_ready;
     wire [`RNV_TAG_W-1:0]                   ttw_tag;
     wire [`RNV_LEN_W-1:0]                   ttw_len;
+    wire [2:0]                              ttw_unit_offset;
     wire [`RNV_SLOT_W-1:0]                  ttw_slot;
     wire                                    ttw_slot_valid;
     wire                                    ttw_write;
@@ -294,6 +296,7 @@ module rnv_top (
     wire [`RNV_SLOT_W-1:0]                  ttr_rsp_slot;
     wire                                    ttr_rsp_slot_valid;
     wire                                    ttr_rsp_write;
+    wire [2:0]                              ttr_rsp_unit_offset;
     wire                                    rej_valid;
     wire                                    rej_ready;
     wire [`RNV_TAG_W-1:0]                   rej_tag;
@@ -610,6 +613,7 @@ module rnv_top (
         .disp_class         (disp_class),
         .prp_list_done      (prp_list_done),
         .prp_slot_free      (prp_slot_free),
+        .prp_write_slot_ok  (prp_write_slot_ok),
         .prp_cmd_req_valid  (prp_cmd_req_valid),
         .prp_cmd_req_ready  (prp_cmd_req_ready),
         .prp_cmd_req_addr   (prp_cmd_req_addr),
@@ -622,6 +626,7 @@ module rnv_top (
         .ttw_ready          (ttw_ready),
         .ttw_tag            (ttw_tag),
         .ttw_len            (ttw_len),
+        .ttw_unit_offset    (ttw_unit_offset),
         .ttw_slot           (ttw_slot),
         .ttw_slot_valid     (ttw_slot_valid),
         .ttw_write          (ttw_write),
@@ -633,6 +638,7 @@ module rnv_top (
         .ttr_rsp_slot       (ttr_rsp_slot),
         .ttr_rsp_slot_valid (ttr_rsp_slot_valid),
         .ttr_rsp_write      (ttr_rsp_write),
+        .ttr_rsp_unit_offset (ttr_rsp_unit_offset),
         .rej_valid          (rej_valid),
         .rej_ready          (rej_ready),
         .rej_tag            (rej_tag),
@@ -692,6 +698,7 @@ module rnv_top (
         .disp_class         (disp_class),
         .prp_list_done      (prp_list_done),
         .prp_slot_free      (prp_slot_free),
+        .prp_write_slot_ok  (prp_write_slot_ok),
         .prp_cmd_req_valid  (prp_cmd_req_valid),
         .prp_cmd_req_ready  (prp_cmd_req_ready),
         .prp_cmd_req_addr   (prp_cmd_req_addr),
@@ -704,6 +711,7 @@ module rnv_top (
         .ttw_ready          (ttw_ready),
         .ttw_tag            (ttw_tag),
         .ttw_len            (ttw_len),
+        .ttw_unit_offset    (ttw_unit_offset),
         .ttw_slot           (ttw_slot),
         .ttw_slot_valid     (ttw_slot_valid),
         .ttw_write          (ttw_write),
@@ -715,6 +723,7 @@ module rnv_top (
         .ttr_rsp_slot       (ttr_rsp_slot),
         .ttr_rsp_slot_valid (ttr_rsp_slot_valid),
         .ttr_rsp_write      (ttr_rsp_write),
+        .ttr_rsp_unit_offset (ttr_rsp_unit_offset),
         .rej_valid          (rej_valid),
         .rej_ready          (rej_ready),
         .rej_tag            (rej_tag),
@@ -777,6 +786,7 @@ module rnv_top (
         .ctl_stop          (ctl_stop),
         .h2m_cmd_valid     (h2m_cmd_valid),
         .h2m_cmd_tag       (h2m_cmd_tag),
+        .h2m_credit        (h2m_credit),
         .m2h_held_valid    (m2h_held_valid),
         .m2h_held_tag      (m2h_held_tag),
         .h2m_res_req_valid (h2m_res_req_valid),

@@ -26,6 +26,7 @@ module rnv_tracker (
     output wire [     `RNV_TAG_W-1:0] disp_tag,
     output wire [   `RNV_CLASS_W-1:0] disp_class,
     input  wire                       prp_slot_free,
+    input  wire                       prp_write_slot_ok,
     input  wire                       prp_list_done,
     input  wire                       prp_cmd_req_valid,
     output wire                       prp_cmd_req_ready,
@@ -39,6 +40,7 @@ module rnv_tracker (
     output wire                       ttw_ready,
     input  wire [     `RNV_TAG_W-1:0] ttw_tag,
     input  wire [     `RNV_LEN_W-1:0] ttw_len,
+    input  wire [                2:0] ttw_unit_offset,
     input  wire [    `RNV_SLOT_W-1:0] ttw_slot,
     input  wire                       ttw_slot_valid,
     input  wire                       ttw_write,
@@ -50,6 +52,7 @@ module rnv_tracker (
     output wire [    `RNV_SLOT_W-1:0] ttr_rsp_slot,
     output wire                       ttr_rsp_slot_valid,
     output wire                       ttr_rsp_write,
+    output wire [                2:0] ttr_rsp_unit_offset,
     input  wire                       rej_valid,
     output wire                       rej_ready,
     input  wire [     `RNV_TAG_W-1:0] rej_tag,
@@ -133,6 +136,8 @@ module rnv_tracker (
     localparam TT_SLOT_LSB = TT_LEN_LSB + LEN_W;
     localparam TT_SLOT_VALID_BIT = TT_SLOT_LSB + SLOT_W;
     localparam TT_WRITE_BIT = TT_SLOT_VALID_BIT + 1;
+    localparam TT_UNIT_LSB = TT_WRITE_BIT + 1;
+    localparam UNIT_W = 3;
 
     // Tag table read clients
     localparam RD_CPL = 0;
@@ -145,6 +150,7 @@ module rnv_tracker (
     reg [CID_W-1:0] entry_cid_reg;
     reg entry_media_reg;
     reg entry_rw_reg;
+    reg entry_write_reg;
     reg [OFFSET_W-1:0] entry_offset_reg;
     reg [COUNT_W-1:0] entry_count_reg;
     reg tt_fill_reg;
@@ -169,6 +175,7 @@ module rnv_tracker (
     reg [SLOT_W-1:0] ttr_rsp_slot_reg;
     reg ttr_rsp_slot_valid_reg;
     reg ttr_rsp_write_reg;
+    reg [UNIT_W-1:0] ttr_rsp_unit_offset_reg;
     reg [TT_W-1:0] tt_fill_word;
     reg [TT_W-1:0] tt_ttw_word;
     reg [TT_W-1:0] tt_ttw_mask;
@@ -180,6 +187,10 @@ module rnv_tracker (
     wire media_valid;
     wire [TAG_W-1:0] media_tag;
     wire [CLASS_W-1:0] media_class;
+    wire media_write;
+    wire mbx_set_valid;
+    wire mbx_clear_valid;
+    wire [NUM_TAGS-1:0] mbx_pend;
     wire [DATA_W-1:0] store_rdata;
     wire [DATA_W-1:0] lane_merged;
     wire [1:0] store_grant;
@@ -279,26 +290,29 @@ module rnv_tracker (
         tt_ttw_word[TT_SLOT_LSB+:SLOT_W] = ttw_slot;
         tt_ttw_word[TT_SLOT_VALID_BIT]   = ttw_slot_valid;
         tt_ttw_word[TT_WRITE_BIT]        = ttw_write;
+        tt_ttw_word[TT_UNIT_LSB+:UNIT_W] = ttw_unit_offset;
         tt_ttw_mask                      = {TT_W{1'b0}};
         tt_ttw_mask[TT_LEN_LSB+:LEN_W]   = {LEN_W{1'b1}};
         tt_ttw_mask[TT_SLOT_LSB+:SLOT_W] = {SLOT_W{1'b1}};
         tt_ttw_mask[TT_SLOT_VALID_BIT]   = 1'b1;
         tt_ttw_mask[TT_WRITE_BIT]        = 1'b1;
+        tt_ttw_mask[TT_UNIT_LSB+:UNIT_W] = {UNIT_W{1'b1}};
     end
 
-    assign prp_cmd_req_ready  = live_reg && !prp_hold_valid_reg;
-    assign fw_cmd_req_ready   = live_reg && !fw_hold_valid_reg;
-    assign prp_cmd_rsp_valid  = prp_rsp_valid_reg;
-    assign fw_cmd_rsp_valid   = fw_rsp_valid_reg;
-    assign prp_cmd_rsp_data   = cmd_rsp_data_reg;
-    assign fw_cmd_rsp_data    = cmd_rsp_data_reg;
-    assign ttw_ready          = live_reg && !tt_fill_reg;
-    assign ttr_req_ready      = live_reg && !ttr_hold_valid_reg;
-    assign ttr_rsp_valid      = ttr_rsp_valid_reg;
-    assign ttr_rsp_len        = ttr_rsp_len_reg;
-    assign ttr_rsp_slot       = ttr_rsp_slot_reg;
-    assign ttr_rsp_slot_valid = ttr_rsp_slot_valid_reg;
-    assign ttr_rsp_write      = ttr_rsp_write_reg;
+    assign prp_cmd_req_ready   = live_reg && !prp_hold_valid_reg;
+    assign fw_cmd_req_ready    = live_reg && !fw_hold_valid_reg;
+    assign prp_cmd_rsp_valid   = prp_rsp_valid_reg;
+    assign fw_cmd_rsp_valid    = fw_rsp_valid_reg;
+    assign prp_cmd_rsp_data    = cmd_rsp_data_reg;
+    assign fw_cmd_rsp_data     = cmd_rsp_data_reg;
+    assign ttw_ready           = live_reg && !tt_fill_reg;
+    assign ttr_req_ready       = live_reg && !ttr_hold_valid_reg;
+    assign ttr_rsp_valid       = ttr_rsp_valid_reg;
+    assign ttr_rsp_len         = ttr_rsp_len_reg;
+    assign ttr_rsp_slot        = ttr_rsp_slot_reg;
+    assign ttr_rsp_slot_valid  = ttr_rsp_slot_valid_reg;
+    assign ttr_rsp_write       = ttr_rsp_write_reg;
+    assign ttr_rsp_unit_offset = ttr_rsp_unit_offset_reg;
 
     // Tag pool and reservations
     rnv_tracker_tags #(
@@ -340,6 +354,7 @@ module rnv_tracker (
             entry_cid_reg    <= fbeat_data[`RNV_CMD_CID];
             entry_media_reg  <= beat_media;
             entry_rw_reg     <= beat_rw;
+            entry_write_reg  <= beat_opcode == `RNV_OPC_WRITE;
             entry_offset_reg <= beat_prp1[OFFSET_W-1:0];
         end
     end
@@ -524,10 +539,11 @@ module rnv_tracker (
 
     always @(posedge clk) begin
         if (tt_owner_reg[RD_TTR]) begin
-            ttr_rsp_len_reg        <= tt_rd_data[TT_LEN_LSB+:LEN_W];
-            ttr_rsp_slot_reg       <= tt_rd_data[TT_SLOT_LSB+:SLOT_W];
-            ttr_rsp_slot_valid_reg <= tt_rd_data[TT_SLOT_VALID_BIT];
-            ttr_rsp_write_reg      <= tt_rd_data[TT_WRITE_BIT];
+            ttr_rsp_len_reg         <= tt_rd_data[TT_LEN_LSB+:LEN_W];
+            ttr_rsp_slot_reg        <= tt_rd_data[TT_SLOT_LSB+:SLOT_W];
+            ttr_rsp_slot_valid_reg  <= tt_rd_data[TT_SLOT_VALID_BIT];
+            ttr_rsp_write_reg       <= tt_rd_data[TT_WRITE_BIT];
+            ttr_rsp_unit_offset_reg <= tt_rd_data[TT_UNIT_LSB+:UNIT_W];
         end
     end
 
@@ -544,12 +560,17 @@ module rnv_tracker (
         .push_tag       (entry_tag_reg),
         .push_media     (entry_media_reg),
         .push_class     (entry_class),
+        .push_write     (entry_write_reg),
         .cons_done_valid(cons_done_valid),
         .cons_done_count(cons_done_count),
         .place_free     (place_free),
         .media_valid    (media_valid),
         .media_tag      (media_tag),
         .media_class    (media_class),
+        .media_write    (media_write),
+        .mbx_set_valid  (mbx_set_valid),
+        .mbx_clear_valid(mbx_clear_valid),
+        .mbx_pend       (mbx_pend),
         .mbx_rd_req     (mbx_rd_req),
         .mbx_rd_tag     (mbx_rd_tag),
         .mbx_rd_grant   (tt_grant[RD_MBX]),
@@ -560,22 +581,28 @@ module rnv_tracker (
         .mbx_pop        (mbx_pop)
     );
 
-    // Media dispatch state and pick
+    // Tag wait state and media pick
     rnv_tracker_pick u_pick (
-        .clk          (clk),
-        .rst          (rst),
-        .ctl_clear    (ctl_clear),
-        .ctl_stop     (ctl_stop),
-        .set_valid    (media_valid),
-        .set_tag      (media_tag),
-        .set_class    (media_class),
-        .prp_slot_free(prp_slot_free),
-        .prp_list_done(prp_list_done),
-        .disp_valid   (disp_valid),
-        .disp_ready   (disp_ready),
-        .disp_tag     (disp_tag),
-        .disp_class   (disp_class),
-        .media_waiting(media_waiting)
+        .clk              (clk),
+        .rst              (rst),
+        .ctl_clear        (ctl_clear),
+        .ctl_stop         (ctl_stop),
+        .set_valid        (media_valid),
+        .set_tag          (media_tag),
+        .set_class        (media_class),
+        .set_write        (media_write),
+        .mbx_set_valid    (mbx_set_valid),
+        .mbx_clear_valid  (mbx_clear_valid),
+        .mbx_clear_tag    (mbx_rd_tag),
+        .mbx_pend         (mbx_pend),
+        .prp_slot_free    (prp_slot_free),
+        .prp_write_slot_ok(prp_write_slot_ok),
+        .prp_list_done    (prp_list_done),
+        .disp_valid       (disp_valid),
+        .disp_ready       (disp_ready),
+        .disp_tag         (disp_tag),
+        .disp_class       (disp_class),
+        .media_waiting    (media_waiting)
     );
 
     // Completion requests

@@ -4,42 +4,45 @@
 module rnv_tracker_disp #(
     parameter DEPTH_LOG = 4
 ) (
-    input  wire                    clk,
-    input  wire                    rst,
-    input  wire                    ctl_clear,
-    input  wire                    ctl_stop,
-    input  wire                    fetch_fatal,
-    input  wire                    push_valid,
-    input  wire [  `RNV_TAG_W-1:0] push_tag,
-    input  wire                    push_media,
-    input  wire [`RNV_CLASS_W-1:0] push_class,
-    input  wire                    cons_done_valid,
-    input  wire [             2:0] cons_done_count,
-    output wire                    place_free,
-    output wire                    media_valid,
-    output wire [  `RNV_TAG_W-1:0] media_tag,
-    output wire [`RNV_CLASS_W-1:0] media_class,
-    output wire                    mbx_rd_req,
-    output wire [  `RNV_TAG_W-1:0] mbx_rd_tag,
-    input  wire                    mbx_rd_grant,
-    input  wire [  `RNV_QID_W-1:0] mbx_rd_sqid,
-    output wire                    mbx_valid,
-    output wire [  `RNV_TAG_W-1:0] mbx_tag,
-    output wire [  `RNV_QID_W-1:0] mbx_sqid,
-    input  wire                    mbx_pop
+    input  wire                     clk,
+    input  wire                     rst,
+    input  wire                     ctl_clear,
+    input  wire                     ctl_stop,
+    input  wire                     fetch_fatal,
+    input  wire                     push_valid,
+    input  wire [   `RNV_TAG_W-1:0] push_tag,
+    input  wire                     push_media,
+    input  wire [ `RNV_CLASS_W-1:0] push_class,
+    input  wire                     push_write,
+    input  wire                     cons_done_valid,
+    input  wire [              2:0] cons_done_count,
+    output wire                     place_free,
+    output wire                     media_valid,
+    output wire [   `RNV_TAG_W-1:0] media_tag,
+    output wire [ `RNV_CLASS_W-1:0] media_class,
+    output wire                     media_write,
+    output wire                     mbx_set_valid,
+    output wire                     mbx_clear_valid,
+    input  wire [`RNV_NUM_TAGS-1:0] mbx_pend,
+    output wire                     mbx_rd_req,
+    output wire [   `RNV_TAG_W-1:0] mbx_rd_tag,
+    input  wire                     mbx_rd_grant,
+    input  wire [   `RNV_QID_W-1:0] mbx_rd_sqid,
+    output wire                     mbx_valid,
+    output wire [   `RNV_TAG_W-1:0] mbx_tag,
+    output wire [   `RNV_QID_W-1:0] mbx_sqid,
+    input  wire                     mbx_pop
 );
 
     localparam NUM_TAGS = `RNV_NUM_TAGS;
     localparam TAG_W = `RNV_TAG_W;
     localparam QID_W = `RNV_QID_W;
     localparam CLASS_W = `RNV_CLASS_W;
-    localparam ENTRY_W = CLASS_W + TAG_W;
+    localparam ENTRY_W = 1 + CLASS_W + TAG_W;
     localparam REL_W = DEPTH_LOG + 1;
 
     // Queue entries carry the class of a media command, or this value for the mailbox
     localparam [CLASS_W-1:0] KIND_MAILBOX = {CLASS_W{1'b1}};
-
-    localparam [NUM_TAGS-1:0] TAG_ONE = {{(NUM_TAGS - 1) {1'b0}}, 1'b1};
 
     // Mailbox states
     localparam [1:0] MBX_IDLE = 2'd0;
@@ -48,7 +51,6 @@ module rnv_tracker_disp #(
     localparam [1:0] MBX_SHOW = 2'd3;
 
     reg [REL_W-1:0] release_count_reg;
-    reg [NUM_TAGS-1:0] pend_reg;
     reg [1:0] mbx_state_reg;
     reg mbx_valid_reg;
     reg [TAG_W-1:0] mbx_tag_reg;
@@ -69,7 +71,8 @@ module rnv_tracker_disp #(
     wire [CLASS_W-1:0] push_kind = push_media ? push_class : KIND_MAILBOX;
 
     // Split the queue head
-    wire [CLASS_W-1:0] head_class = queue_out_data[ENTRY_W-1-:CLASS_W];
+    wire head_write = queue_out_data[ENTRY_W-1];
+    wire [CLASS_W-1:0] head_class = queue_out_data[ENTRY_W-2-:CLASS_W];
     wire head_media = (head_class != KIND_MAILBOX);
     wire [TAG_W-1:0] head_tag = queue_out_data[TAG_W-1:0];
 
@@ -84,21 +87,18 @@ module rnv_tracker_disp #(
     wire [REL_W-1:0] release_add = cons_done_valid
                                  ? {{(REL_W - 3) {1'b0}}, cons_done_count} : {REL_W{1'b0}};
 
-    // Decode pending bit changes
-    wire [NUM_TAGS-1:0] pend_set = head_to_mbx ? (TAG_ONE << head_tag) : {NUM_TAGS{1'b0}};
-    wire [NUM_TAGS-1:0] pend_clear = (mbx_state_reg == MBX_LOOKUP)
-                                   ? (TAG_ONE << mbx_tag_reg) : {NUM_TAGS{1'b0}};
-
-
-    assign place_free  = head_pop;
-    assign media_valid = head_pop && head_media;
-    assign media_tag   = head_tag;
-    assign media_class = head_class;
-    assign mbx_rd_req  = (mbx_state_reg == MBX_LOOKUP);
-    assign mbx_rd_tag  = mbx_tag_reg;
-    assign mbx_valid   = mbx_valid_reg;
-    assign mbx_tag     = mbx_tag_reg;
-    assign mbx_sqid    = mbx_sqid_reg;
+    assign place_free      = head_pop;
+    assign media_valid     = head_pop && head_media;
+    assign media_tag       = head_tag;
+    assign media_class     = head_class;
+    assign media_write     = head_write;
+    assign mbx_set_valid   = head_to_mbx;
+    assign mbx_clear_valid = (mbx_state_reg == MBX_LOOKUP);
+    assign mbx_rd_req      = (mbx_state_reg == MBX_LOOKUP);
+    assign mbx_rd_tag      = mbx_tag_reg;
+    assign mbx_valid       = mbx_valid_reg;
+    assign mbx_tag         = mbx_tag_reg;
+    assign mbx_sqid        = mbx_sqid_reg;
 
     // Hold entries in fetch order
     rnv_fifo #(
@@ -110,7 +110,7 @@ module rnv_tracker_disp #(
         .clear    (ctl_clear),
         .in_valid (push_valid && queue_in_ready),
         .in_ready (queue_in_ready),
-        .in_data  ({push_kind, push_tag}),
+        .in_data  ({push_write, push_kind, push_tag}),
         .out_valid(queue_out_valid),
         .out_ready(head_pop),
         .out_data (queue_out_data),
@@ -135,21 +135,12 @@ module rnv_tracker_disp #(
         end
     end
 
-    // Mark firmware commands pending
-    always @(posedge clk) begin
-        if (rst || ctl_clear) begin
-            pend_reg <= {NUM_TAGS{1'b0}};
-        end else begin
-            pend_reg <= (pend_reg | pend_set) & ~pend_clear;
-        end
-    end
-
     // Pick the next pending tag round robin
     rnv_rr_find #(
         .N    (NUM_TAGS),
         .IDX_W(TAG_W)
     ) u_pend_find (
-        .bits (pend_reg),
+        .bits (mbx_pend),
         .last (mbx_last_reg),
         .found(pend_any),
         .index(mbx_pick)

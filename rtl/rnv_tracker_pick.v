@@ -1,21 +1,27 @@
-// Media dispatch state and pick
+// Tag wait state and media pick
 `include "rnv_defs.vh"
 
 module rnv_tracker_pick (
-    input  wire                    clk,
-    input  wire                    rst,
-    input  wire                    ctl_clear,
-    input  wire                    ctl_stop,
-    input  wire                    set_valid,
-    input  wire [  `RNV_TAG_W-1:0] set_tag,
-    input  wire [`RNV_CLASS_W-1:0] set_class,
-    input  wire                    prp_slot_free,
-    input  wire                    prp_list_done,
-    output wire                    disp_valid,
-    input  wire                    disp_ready,
-    output wire [  `RNV_TAG_W-1:0] disp_tag,
-    output wire [`RNV_CLASS_W-1:0] disp_class,
-    output wire                    media_waiting
+    input  wire                     clk,
+    input  wire                     rst,
+    input  wire                     ctl_clear,
+    input  wire                     ctl_stop,
+    input  wire                     set_valid,
+    input  wire [   `RNV_TAG_W-1:0] set_tag,
+    input  wire [ `RNV_CLASS_W-1:0] set_class,
+    input  wire                     set_write,
+    input  wire                     mbx_set_valid,
+    input  wire                     mbx_clear_valid,
+    input  wire [   `RNV_TAG_W-1:0] mbx_clear_tag,
+    output wire [`RNV_NUM_TAGS-1:0] mbx_pend,
+    input  wire                     prp_slot_free,
+    input  wire                     prp_write_slot_ok,
+    input  wire                     prp_list_done,
+    output wire                     disp_valid,
+    input  wire                     disp_ready,
+    output wire [   `RNV_TAG_W-1:0] disp_tag,
+    output wire [ `RNV_CLASS_W-1:0] disp_class,
+    output wire                     media_waiting
 );
 
     localparam NUM_TAGS = `RNV_NUM_TAGS;
@@ -25,9 +31,12 @@ module rnv_tracker_pick (
     localparam [NUM_TAGS-1:0] TAG_ONE = {{(NUM_TAGS - 1) {1'b0}}, 1'b1};
     localparam [CLASS_W-1:0] CLASS_ONE = {{(CLASS_W - 1) {1'b0}}, 1'b1};
 
-    // A tag's state is its class plus one: 01 plain, 10 short list, 11 long list
+    // A tag's state is {aux, high, low}: 000 none, 001 plain, 010 short list, 011 long Read,
+    // 111 long Write, 100 mailbox. {high, low} is the media class plus one. Mailbox and long
+    // Write share the aux bit, because a tag waits in one place only.
     reg [NUM_TAGS-1:0] state_low_reg;
     reg [NUM_TAGS-1:0] state_high_reg;
+    reg [NUM_TAGS-1:0] state_aux_reg;
     reg [TAG_W-1:0] last_pick_reg;
     reg cand_valid_reg;
     reg [TAG_W-1:0] cand_tag_reg;
@@ -43,9 +52,13 @@ module rnv_tracker_pick (
     wire [NUM_TAGS-1:0] plain_vec = state_low_reg & ~state_high_reg;
     wire [NUM_TAGS-1:0] short_vec = state_high_reg & ~state_low_reg;
     wire [NUM_TAGS-1:0] long_vec = state_high_reg & state_low_reg;
+    wire [NUM_TAGS-1:0] long_read_vec = long_vec & ~state_aux_reg;
+    wire [NUM_TAGS-1:0] long_write_vec = long_vec & state_aux_reg;
 
-    // Lists need the credit, long lists a free pool slot as well
-    wire [NUM_TAGS-1:0] list_vec = short_vec | (prp_slot_free ? long_vec : {NUM_TAGS{1'b0}});
+    // Lists need the credit, long lists a free pool slot as well, and long Writes room in
+    // the Writes' share of the slots
+    wire [NUM_TAGS-1:0] long_ok_vec = long_read_vec | (prp_write_slot_ok ? long_write_vec : {NUM_TAGS{1'b0}});
+    wire [NUM_TAGS-1:0] list_vec = short_vec | (prp_slot_free ? long_ok_vec : {NUM_TAGS{1'b0}});
     wire [NUM_TAGS-1:0] eligible = plain_vec | (list_credit_reg ? list_vec : {NUM_TAGS{1'b0}});
 
     // Search for the next candidate, round robin by tag
@@ -59,29 +72,38 @@ module rnv_tracker_pick (
     wire [CLASS_W-1:0] cand_class = cand_state - CLASS_ONE;
     wire cand_long = (cand_class == `RNV_CLASS_LONG);
     wire cand_plain = (cand_class == `RNV_CLASS_PLAIN);
+    wire cand_write = state_aux_reg[cand_tag_reg];
+    wire cand_slot = prp_slot_free && (!cand_write || prp_write_slot_ok);
     wire cand_eligible = (cand_state != {CLASS_W{1'b0}})
-                       && (cand_plain || (list_credit_reg && (!cand_long || prp_slot_free)));
+                       && (cand_plain || (list_credit_reg && (!cand_long || cand_slot)));
     wire load = !disp_valid_reg && cand_valid_reg && cand_eligible && !ctl_stop;
     wire load_list = load && !cand_plain;
 
     // Decode state changes
     wire [CLASS_W-1:0] set_state = set_class + CLASS_ONE;
-    wire [NUM_TAGS-1:0] set_onehot = set_valid ? (TAG_ONE << set_tag) : {NUM_TAGS{1'b0}};
+    wire set_aux = (set_valid && set_write && (set_class == `RNV_CLASS_LONG)) || mbx_set_valid;
+    wire [NUM_TAGS-1:0] head_onehot = TAG_ONE << set_tag;
+    wire [NUM_TAGS-1:0] set_onehot = set_valid ? head_onehot : {NUM_TAGS{1'b0}};
+    wire [NUM_TAGS-1:0] aux_onehot = set_aux ? head_onehot : {NUM_TAGS{1'b0}};
     wire [NUM_TAGS-1:0] clear_onehot = load ? (TAG_ONE << cand_tag_reg) : {NUM_TAGS{1'b0}};
+    wire [NUM_TAGS-1:0] mbx_clear_onehot = mbx_clear_valid ? (TAG_ONE << mbx_clear_tag) : {NUM_TAGS{1'b0}};
 
     assign disp_valid    = disp_valid_reg;
     assign disp_tag      = disp_tag_reg;
     assign disp_class    = disp_class_reg;
     assign media_waiting = media_waiting_reg;
+    assign mbx_pend      = state_aux_reg & ~state_low_reg;
 
     // Keep one state per tag
     always @(posedge clk) begin
         if (rst || ctl_clear) begin
             state_low_reg  <= {NUM_TAGS{1'b0}};
             state_high_reg <= {NUM_TAGS{1'b0}};
+            state_aux_reg  <= {NUM_TAGS{1'b0}};
         end else begin
             state_low_reg  <= (state_low_reg & ~clear_onehot) | (set_state[0] ? set_onehot : {NUM_TAGS{1'b0}});
             state_high_reg <= (state_high_reg & ~clear_onehot) | (set_state[1] ? set_onehot : {NUM_TAGS{1'b0}});
+            state_aux_reg  <= (state_aux_reg & ~clear_onehot & ~mbx_clear_onehot) | aux_onehot;
         end
     end
 

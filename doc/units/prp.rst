@@ -51,12 +51,12 @@ Check stage
 
 The check stage takes ``disp_tag`` with ``disp_class`` and reads word 0 and then
 word 1 of the command. It keeps only what the checks and the next stages need
-(opcode, NSID, PRP1 bits 11:0, NLB and PRP2). In the next cycle it computes the
-full size ``(NLB + 1) << cfg_lbads`` and from it the byte length and a flag for
-more than 128 KiB. A cycle later it has the page count
-``ceil((PRP1[11:0] + length) / 4096)`` and the verdict. The first failing check in
-the order below sets the status. Every status except Data Transfer Error also
-carries DNR.
+(opcode, NSID, PRP1 bits 11:0, NLB, PRP2 and SLBA bits 2:0). In the next cycle it
+computes the full size ``(NLB + 1) << cfg_lbads``, from it the byte length and a
+flag for more than 128 KiB, and with the same ``cfg_lbads`` the unit offset. A
+cycle later it has the page count ``ceil((PRP1[11:0] + length) / 4096)`` and the
+verdict. The first failing check in the order below sets the status. Every status
+except Data Transfer Error also carries DNR.
 
 =====  ==========================================================  =====================
 order  condition                                                   status
@@ -80,6 +80,23 @@ plain (class 0). Both sides compare the full size, so the classes differ only wh
 checks. Checks 8 and 9 belong to the list walk and are ordered by entry. The first
 failing entry in list order decides, and an error response fails every entry of
 its beat.
+
+The unit offset is the number of 512-byte sectors of the command's first 4 KiB unit
+that lie before SLBA, ``(SLBA mod 2^(12 - LBADS)) << (LBADS - 9)``. It is 0 for a
+Flush.
+
+=========  ======================
+LBADS      unit offset
+=========  ======================
+9          ``SLBA[2:0]``
+10         ``{SLBA[1:0], 0}``
+11         ``{SLBA[0], 00}``
+12         0
+=========  ======================
+
+The offset travels with the command to the tag table, as the length does, so a
+later change of ``cfg_lbads`` never changes how a command that passed the check is
+cut into chunks.
 
 A command the tracker sent with class 1 or 2 counts against the tracker's list
 credit. ``prp_list_done`` pulses for it in the cycle after it leaves the walker,
@@ -108,6 +125,17 @@ A long list first takes the lowest free pool slot. If none is free it waits, whi
 only a tracker that ignored ``prp_slot_free`` can cause. ``prp_slot_free`` is
 registered and equals "a slot is free" in every cycle, because it is computed from
 the next state of the slot bits.
+
+Writes hold at most four of the eight slots (``RNV_WRITE_SLOTS``), so that a long
+Read never waits for a slot that a Write waiting for ``m_axis_h2m`` holds. Each
+slot has a Write bit, set when a Write takes the slot. The count of slots held by
+Writes is the number of slots that are both busy and marked, so every way a slot is
+freed (its owner's ``tag_free_valid``, a failed list, ``ctl_clear``, ``rst``) also
+takes it out of the count, and the bit itself needs no reset.
+``prp_write_slot_ok`` is registered from the next state in the same way and is high
+while a slot is free and Writes hold fewer than four. The tracker loads a long
+Write only while it is high. A long Write that arrives anyway waits for the count
+to drop, as a long list waits for a free slot.
 
 The walk then plans one list page at a time. Starting at entry address ``A``, the
 page has ``512 - A[11:3]`` entries left. When more data entries remain than that,
@@ -147,8 +175,8 @@ Issue stage
 
 The issue stage takes the plain command or the finished list holder. When both
 wait it takes the one it did not take last. It raises the tag table write at once
-with the length, the slot, the slot valid bit (set for a long list only) and the
-Write flag. In parallel it reads word 1 for SLBA and CDW12 to CDW15, which no lane
+with the length, the unit offset, the slot, the slot valid bit (set for a long list
+only) and the Write flag. In parallel it reads word 1 for SLBA and CDW12 to CDW15, which no lane
 write touches. The list holder does not keep NSID, so for a listed command the
 stage reads word 0 first for NSID. The media command is raised once the tag table
 write is taken and the words are in, and the stage then waits only for
@@ -171,18 +199,48 @@ Chunk resolution
 
 Each port (H2M and M2H) has one request register, so ``*_res_req_ready`` is a
 register. A round-robin arbiter picks the next request, and one resolution runs
-at a time. It reads the tag table and word 0 at once, then plans the answer as
-soon as the length and PRP1 are known. The rule for chunk ``c`` of a command with
-length ``L`` and offset ``off = PRP1[11:0]`` is:
+at a time. It reads the tag table and word 0 at once.
 
-* the chunk covers command bytes ``c * 4096`` up to ``min(L, c * 4096 + 4096) - 1``,
-* segment 0 starts at ``P(c) + off`` with ``len0 = min(chunk length, 4096 - off)``,
-* segment 1 starts at ``P(c + 1)`` with the rest of the chunk,
-* ``*_res_rsp_last`` is ``(c + 1) * 4096 >= L``, also in an error response.
+The tag table gives the byte length ``L`` and the unit offset ``u``, so the
+command's first byte sits at byte ``512 u`` of its first 4 KiB unit. Chunk ``k`` is
+the part of the data in unit ``k`` and covers command bytes ``b0`` up to ``b1 - 1``:
+
+* ``b0`` is 0 for chunk 0 and ``4096 k - 512 u`` for every later chunk,
+* ``b1`` is the smaller of ``L`` and ``4096 (k + 1) - 512 u``,
+* ``*_res_rsp_last`` is ``b1 == L``, also in an error response,
+* ``*_res_rsp_err`` is ``b0 >= L``, which covers every chunk past the end and every
+  chunk of a tag of length 0, and on the M2H port every tag whose Write flag
+  (``ttr_rsp_write``) is set.
+
+Command byte ``b`` lies in host page ``(o + b) >> 12`` at offset
+``(o + b) mod 4096``, with ``o = PRP1[11:0]``. Segment 0 starts at byte ``b0`` and
+runs to the end of the chunk or of its page, whichever comes first. Segment 1 holds
+the rest at offset 0 of the next page. An error response has both lengths and both
+addresses zero, and ``addr1`` is zero whenever ``len1`` is zero. With ``u = 0``,
+which is every command at LBADS 12, chunk ``k`` starts at byte ``4096 k`` exactly as
+in release 1.0.
+
+The work is split into two stages, so that each holds one short adder chain:
+
+=====  ===================================================================
+stage  work
+=====  ===================================================================
+size   in the cycle the tag table answers: the end ``L + 512 u``, the error
+       and last flags, and the chunk length, from ``L``, ``u`` and ``k``
+split  once the size and word 0 are registered: the page and offset of
+       ``b0``, and the cut of the chunk at the page boundary
+=====  ===================================================================
+
+Every chunk after the first starts on a sector boundary of its unit. Its offset in
+the page therefore keeps PRP1 bits 8:0 and takes ``PRP1[11:9] - u`` (3 bits) as
+bits 11:9. When that subtraction borrows, the chunk starts in page ``k - 1``,
+otherwise in page ``k``. The resolution uses no divide. The segment 0 length
+register holds the whole chunk until the split, and the split replaces the chunk
+index by the page index ``p`` of segment 0.
 
 Page ``P(0)`` is PRP1 with bits 11:0 cleared. A command with a pool slot has
-``P(k)`` in pool entry ``k - 1``. For a command without a slot the pages sit in
-the command store:
+``P(i)`` in pool entry ``i - 1``. For a command without a slot the pages sit in the
+command store:
 
 =====  ======================================================
 page   place
@@ -192,24 +250,35 @@ P(2)   word 0 lane 1 (short list entry 1)
 P(3)   word 0 lane 2 (short list entry 2)
 =====  ======================================================
 
-``*_res_rsp_err`` is set when ``c * 4096 >= L``, which includes every tag of length
-0, and on the M2H port for every tag whose Write flag (``ttr_rsp_write``) is set.
-An error response has both lengths and both addresses zero, and ``addr1`` is zero
-whenever ``len1`` is zero. Word 0 is always read, so pages 2 and 3 cost nothing
-more. Word 1 is read only for a command without a slot when the chunk needs
-``P(1)``. Pool entries ``c - 1`` and ``c`` are read only for a command with a slot,
-and only when needed. The response is one pulse on the requesting port.
+Word 0 arrives before the split knows whether the chunk borrows, so it keeps the
+two word 0 pages that chunk ``k`` can reach. A command without a slot has at most
+four pages, so ``k`` is at most 4.
+
+=======  ===================  ===================
+chunk    address register     page 1 register
+=======  ===================  ===================
+0, 1     P(0)                 P(2)
+2, 3     P(2)                 P(3)
+4        P(3)                 not used
+=======  ===================  ===================
+
+The split moves P(3) into segment 0 for chunk 3 without a borrow, and P(2) into
+segment 1 for chunk 2 with a borrow. Word 1 is read only for a command without a
+slot when ``p`` is 1, or when ``p`` is 0 and the chunk has a second segment. Pool
+entries ``p - 1`` and ``p`` are read only for a command with a slot, and only when
+needed. The response is one pulse on the requesting port.
 
 ==================================================  =======================
 event (tracker answering two cycles after a         cycle after the request
 request, all ports free)                            handshake
 ==================================================  =======================
 tag table and word 0 requests                       1
-plan, then word 1 or pool reads                     3
-response, chunk whose pages are all in word 0,      4
-or out of range
-response, pool command needing one entry            6
-response, pool command needing two entries, or      7
+size                                                3
+split, then word 1 or pool reads                    4
+response, chunk whose pages are all in word 0,      5
+or an error
+response, pool command needing one entry            7
+response, pool command needing two entries, or      8
 a chunk reaching ``P(1)`` without a slot
 ==================================================  =======================
 
@@ -257,11 +326,13 @@ Verification
 The bound checker asserts payload stability on every handshake, lane data
 included, and a quiet unit in reset. It checks that nothing new starts while
 stopped, and that each request port has one request in flight. Resolution may
-answer only an outstanding request, with segments inside their pages and the last
-flag on every short chunk. List reads must stay inside one page with at most eight
-beats and RLAST where the burst ends, and the beat count and the staging rule for
-``list_r_ready`` must hold. Slots have one owner each, and ``prp_slot_free`` must
-match the slot bits in every cycle. The checker also asserts:
+answer only an outstanding request, with segments inside their pages, a chunk of
+whole sectors, and a chunk shorter than 4 KiB only as chunk 0 or the last. List
+reads must stay inside one page with at most eight beats and RLAST where the burst
+ends, and the beat count and the staging rule for ``list_r_ready`` must hold. Slots
+have one owner each, Writes hold at most four, and ``prp_slot_free`` and
+``prp_write_slot_ok`` must match the slot and Write bits in every cycle. The
+checker also asserts:
 
 * one listed command in the walker, a free list holder for it, and one
   ``prp_list_done`` for it promptly after its media command or rejection,
@@ -276,13 +347,18 @@ match the slot bits in every cycle. The checker also asserts:
 
 The unit testbench (``tb_prp``) models the tracker (dispatch with ``disp_class``,
 the list credit returned by ``prp_list_done``, long lists held while
-``prp_slot_free`` is low, nothing dispatched while stopped), the command store with
-lane writes, the tag table with its Write flag, host memory with random latency and
-error responses, the media sink, both resolution clients and the tag release. A
-reference model written from the rules above predicts the status, class, length,
+``prp_slot_free`` is low and long Writes while ``prp_write_slot_ok`` is low, nothing
+dispatched while stopped), the command store with lane writes, the tag table with
+its Write flag and unit offset, host memory with random latency and error
+responses, the media sink, both resolution clients and the tag release. A reference
+model written from the rules above predicts the status, class, length, unit offset,
 pages and media fields of every command, the lane writes and the command store
 words after them, and every resolution with its last flag and the M2H error for a
-Write. Outcomes may come in any order, but each belongs to a command in the walker.
+Write. It finds a chunk's bytes from the LBAs of its unit, counted with the LBADS
+the command was checked with, and places them in host pages byte by byte from
+PRP1. Every chunk of a command is asked for, with the one past the end and now and
+then one further out (up to 63). Outcomes may come in any order, but each belongs
+to a command in the walker.
 
 Directed cases cover long list layouts (including 128 KiB with an unaligned PRP1
 and its list at 0xF00), short lists of two and three entries in one beat, across
@@ -293,8 +369,19 @@ host latency, a finished list and a failed list against a stream of plain comman
 and of rejections, a long list waiting for a slot while short lists and plain
 commands pass, stop during a list walk, stop and clear around lane writes
 (accepted and owed, presented and refused, not yet raised), clear with reads in
-flight and reset in mid-traffic. Random traffic follows with both 512-byte and 4 KiB
-blocks and a small share of commands sent with a wrong class.
+flight and reset in mid-traffic. For the chunk rule and the Write share they cover:
+
+* 512-byte blocks at every sector offset 0 to 7 within a unit, each with lengths of
+  1 to 256 sectors and PRP1 offsets 0, 4, 508, 512, 3,072 and 4,092, with lists
+  that end at or cross a list page,
+* 33-chunk Reads and Writes of 128 KiB with the list crossing a list page,
+* LBADS changed between 9 and 12 while commands wait at the FTL for their data,
+  with commands of the new size beside them,
+* four long Writes holding their share while a long Read passes a waiting long
+  Write, and six failing long Writes that leave the share free for four more.
+
+Random traffic follows with both 512-byte and 4 KiB blocks, random SLBA, and a
+small share of commands sent with a wrong class.
 
 A tracker that answers three cycles after the handshake adds one cycle to each
 request, which the testbench runs with ``+fast_latency=3``.
@@ -305,13 +392,28 @@ result (unit test)                             2-cycle tracker  3-cycle tracker
 interval of back-to-back 4 KiB Reads           12 cycles        15 cycles
 interval of back-to-back 12 KiB Reads (short   34 cycles        40 cycles
 list, 2-cycle host latency)
-worst resolution latency, ports free           7 cycles         9 cycles
+worst resolution latency, ports free           8 cycles         10 cycles
 =============================================  ===============  ===============
 
 Listed commands go through the walker one at a time, so the 12 KiB interval is the
 whole path of one command: check, list read, lane writes, issue and the credit's
 return through the tracker model.
 
-A generic mapping of the unit, with the pool as a macro, has 1,209 flip-flops. The
+A generic mapping of the unit, with the pool as a macro, has 1,214 flip-flops. The
 largest groups are the staging register (256) and the media command fields with
-tag and length (251).
+tag and length (251). Chunks on 4 KiB units and the Write share changed release
+1.0's 1,209 as follows.
+
+==============================================  =====  ============================================
+change                                          flops  reason
+==============================================  =====  ============================================
+unit offset in the check stage, list holder     +9     taken at the check with the LBADS that sizes
+and issue stage                                        the command, written to the tag table
+Write bit per pool slot, ``prp_write_slot_ok``  +9     Writes hold at most four slots
+resolution length and Write flag registers      -19    the chunk is sized in the cycle the table
+                                                       answers, and the segment 0 length register
+                                                       holds the chunk length until the split
+resolution unit offset                          +3     needed by the split
+chunk index of 6 bits in both request           +3     33 chunks, indexes 0 to 32
+registers and the resolution
+==============================================  =====  ============================================

@@ -15,9 +15,9 @@ module                   contents
 ``rnv_tracker``          fetch beat capture, class stage, command store with lane writes,
                          tag table, read arbitration
 ``rnv_tracker_tags``     busy and error vectors, free-tag pick, reservation credits
-``rnv_tracker_disp``     dispatch queue, release count, mailbox
-``rnv_tracker_pick``     dispatch state of each tag, round-robin pick, ``disp_*``,
-                         list credit
+``rnv_tracker_disp``     dispatch queue, release count, mailbox presentation
+``rnv_tracker_pick``     wait state of each tag (media class or mailbox), round-robin
+                         pick, ``disp_*``, list credit
 ``rnv_tracker_creq``     fence FIFO, post and rejection holding registers, ``creq_*``
 ``rnv_rr_find``          round-robin pick over a vector, two ``rnv_find`` trees (common)
 =======================  ================================================================
@@ -75,12 +75,12 @@ The work is spread over the entry's beats so that no path is long.
 =============  =================================================================
 cycle          action
 =============  =================================================================
-first half     register PRP1 bits 11:0 and the Read or Write flag with the SQID,
-               CID and media flag
+first half     register PRP1 bits 11:0, the Read or Write flag and the Write flag
+               with the SQID, CID and media flag
 second half S  register NLB + 1
 S + 1          shift by ``cfg_lbads``, compare with 128 KiB, add the offset,
                compare the span with 8 and 16 KiB; fill the tag table and push
-               ``{class, tag}`` into the dispatch queue
+               ``{Write, class, tag}`` into the dispatch queue
 =============  =================================================================
 
 The next first half can arrive in S + 1, and it overwrites the first-half
@@ -148,11 +148,13 @@ byte length        40:23   PRP walker (``ttw``)
 PRP slot           43:41   PRP walker
 slot valid         44      PRP walker
 Write flag         45      PRP walker (``ttw_write``), read as ``ttr_rsp_write``
+unit offset        48:46   PRP walker (``ttw_unit_offset``), read as
+                           ``ttr_rsp_unit_offset``
 =================  ======  =============================================
 
 The tracker writes the whole word one cycle after a kept second half, from the
 SQID, CID and opcode class it captured from the first half, and clears the PRP
-fields. ``ttw`` writes only its four fields through the write mask. The fill write
+fields. ``ttw`` writes only its five fields through the write mask. The fill write
 owns the write port, so ``ttw_ready`` is low in that cycle only, and since second
 halves are at least two cycles apart ``ttw`` never waits two cycles in a row.
 
@@ -168,22 +170,38 @@ keeps the rule true for any neighbour.
 Dispatch queue
 --------------
 
-Kept entries enter a 16-place ``rnv_fifo`` as ``{kind, tag}`` in fetch order,
-where the kind is the class of a media command or 3 for a mailbox command. An
-entry is media when its SQID is not 0 and its opcode is 0x00, 0x01 or 0x02.
+Kept entries enter a 16-place ``rnv_fifo`` as ``{Write, kind, tag}`` in fetch
+order, where the kind is the class of a media command or 3 for a mailbox command.
+An entry is media when its SQID is not 0 and its opcode is 0x00, 0x01 or 0x02.
 ``cons_done_count`` adds to a release count, and the head leaves whenever that
 count is not zero and ``ctl_stop`` is low. It never waits for anything else. A
-media head sets the tag's dispatch state to its class, and any other head sets
-the tag's bit in the 128-bit mailbox pending vector. Dropped entries never enter
-the queue.
+media head sets the tag's wait state to its class, or to long Write for a long list
+with the Write flag, and any other head sets it to mailbox pending. Dropped entries
+never enter the queue.
 
 Dispatch state and pick
 -----------------------
 
-Each tag has two bits of dispatch state, its class plus one (0 none, 1 plain,
-2 short list, 3 long list). A tag is eligible when it is plain, when it is a short
-list and the tracker holds the list credit, or when it is a long list, the credit
-is held and ``prp_slot_free`` is high.
+Each tag has three bits of wait state ``{aux, high, low}``, where ``{high, low}`` is
+the media class plus one. A tag waits in one place only, so the mailbox and long
+Writes share the aux bit.
+
+=====  ==================  =================================================
+state  meaning             eligible for the pick
+=====  ==================  =================================================
+000    nothing waits       no
+001    plain               always
+010    short list          while the list credit is held
+011    long Read           credit held and ``prp_slot_free`` high
+111    long Write          credit held, ``prp_slot_free`` and
+                           ``prp_write_slot_ok`` high
+100    mailbox pending     no, the mailbox reads it (aux and not low)
+=====  ==================  =================================================
+
+``prp_write_slot_ok`` is low while Writes hold four of the walker's eight slots. A
+long Read is then still eligible whenever a slot is free, so it never waits behind
+a long Write, and the round-robin search passes over the waiting long Writes until
+a Write gives its slot back.
 
 The pick takes two cycles, so that neither the 128-bit search nor the load sits
 behind the other or in front of a port.
@@ -195,8 +213,8 @@ search      every cycle, register the lowest eligible tag above the last pick,
             else the lowest eligible tag, as the candidate (two finders, as in
             the mailbox)
 load        when the ``disp_*`` register is empty, ``ctl_stop`` is low and the
-            candidate is still eligible, load its tag and class, clear its state,
-            make it the last pick, and take the credit for a list
+            candidate is still eligible, load its tag and class, clear its wait
+            state, make it the last pick, and take the credit for a list
 ==========  =====================================================================
 
 The candidate found in a load cycle is the tag being loaded, so it fails the
@@ -228,7 +246,8 @@ show         hold ``mbx_tag`` and ``mbx_sqid`` until ``mbx_pop``
 ===========  ===============================================================
 
 The pick uses ``rnv_rr_find``, whose second tree searches the pending vector
-masked by the tags above the last pick. A pending tag therefore waits for at most 127 other
+(the wait states with aux set and low clear) masked by the tags above the last
+pick. The lookup state clears the tag's aux bit. A pending tag therefore waits for at most 127 other
 presentations. Mailbox commands never wait for media dispatch, because the queue
 head leaves at once.
 
@@ -266,7 +285,7 @@ Controller stop and clear
 While ``ctl_stop`` is high no entry leaves the dispatch queue and no candidate is
 loaded. A ``disp_valid`` already raised stays until taken, and the mailbox keeps
 presenting tags that are already pending. ``ctl_clear`` frees every tag, clears
-the error, pending and dispatch state vectors, both FIFOs, the release count, the
+the error and wait state vectors, both FIFOs, the release count, the
 credits (the list credit returns to held), the candidate, the last pick, the
 completion holding registers and every output valid. The memories keep their
 contents.
@@ -281,25 +300,43 @@ clear has just freed.
 State
 -----
 
-Synthesis of the unit alone gives 1,796 registers outside the two macros and
-closes at 333 MHz with about 0.8 ns to spare at the slow corner. The longest path
-runs from ``cfg_lbads`` through the class stage into the dispatch queue.
+In release 1.0, synthesis of the unit alone gave 1,796 registers outside the two
+macros and closed at 333 MHz with about 0.8 ns to spare at the slow corner, with
+the longest path from ``cfg_lbads`` through the class stage into the dispatch
+queue. The Write share and the unit offset add 20 flip-flops, measured with a
+generic mapping of the unit (1,807 before, 1,827 after). That synthesis has not
+been rerun for them.
 
 ===================================  =========  =======================================
 item                                 flops      note
 ===================================  =========  =======================================
-busy, error, mailbox pending         384        one bit per tag each
-dispatch state                       256        two bits per tag
-dispatch queue                       162        16 x 9 and pointers
+busy, error                          256        one bit per tag each
+wait state                           384        three bits per tag, mailbox pending
+                                                included
+dispatch queue                       178        16 x 10 and pointers
 fence FIFO                           254        8 x 30 and pointers
 command store response               256        shared by both readers
 lane write request and write-back    68         value, lane, write flag, write-back owed
 completion holding, stage, output    217        post, rejection, read stage, ``creq_*``
 pick, ``disp_*``, credits            27         candidate, last pick, output, list
                                                 credit, waiting flag
-class stage                          30         offset, Read or Write flag, NLB + 1
-other control and capture            about 140  capture, holding and response registers
+class stage                          31         offset, Read or Write flag, Write flag,
+                                                NLB + 1
+other control and capture            about 143  capture, holding and response registers
 ===================================  =========  =======================================
+
+==================================  =====  ===============================================
+change from release 1.0             flops  reason
+==================================  =====  ===============================================
+Write flag in every queue place     +16    a long Write waits for the Writes' share of
+                                           the slots, so the pick must know it
+Write flag in the class stage       +1     the same, captured from the first half
+aux bit of the wait state           +128   marks a long Write
+mailbox pending vector removed      -128   mailbox pending is a wait state, sharing the
+                                           aux bit
+``ttr_rsp_unit_offset`` register    +3     the resolution reads the unit offset with the
+                                           length
+==================================  =====  ===============================================
 
 Verification
 ------------
@@ -316,8 +353,9 @@ reservation, fence order and table collision properties, and for dispatch:
 no tag in dispatch state, in the mailbox or on ``disp_*`` before the consume that
 covers it, one place per tag, loads only into an empty register and never while
 stopped, at most one listed command out, long lists only with ``prp_slot_free``,
-the exact ``rsv_avail_io``, and lane writes with no read between the read and the
-write-back.
+long Writes only with ``prp_write_slot_ok``, the aux bit only in the mailbox and
+long Write states, the exact ``rsv_avail_io``, and lane writes with no read between
+the read and the write-back. The table checks include the unit offset.
 
 ==========================  =================================================================
 phase                       what it covers
@@ -327,8 +365,8 @@ classification corners      100 to 180 commands per LBADS (0, 9 to 12, 15) with 
                             either side of 4, 8, 12, 16, 20, 128 and 132 KiB less the offset,
                             offsets from 0 to 4095, the largest NLB, Flush and other opcodes
 random traffic              6,000 entries, drops, rejections, data errors, random stops, a
-                            pool slot that comes and goes, lane writes of short lists and
-                            extra lanes, firmware rereads beside them
+                            pool slot and the Writes' share that come and go, lane writes of
+                            short lists and extra lanes, firmware rereads beside them
 backpressure                1,500 entries with a slow completion engine, reaching all 128
                             tags busy and a full fence FIFO
 table rereads               1,500 entries that stay long at the media while the walker
@@ -342,6 +380,11 @@ list credit                 a listed command held in the walker, plain commands 
                             other list is taken
 no pool slot                ``prp_slot_free`` low, plain commands and short lists pass, no
                             long list is taken
+Write share                 1,000 entries of 20 to 128 KiB that stay long at the media,
+                            against a model of the eight slots, each held until its tag is
+                            freed. A long Write must be loaded only while Writes hold fewer
+                            than four, Writes must reach four, and long Reads must be loaded
+                            past long Writes that wait for their share
 dispatch round robin        order after a partly taken batch is refilled with low tags
 mailbox round robin         mailbox order after a partly served batch is refilled
 controller clear            clear with tags busy, then a lane write, a firmware read and a

@@ -13,6 +13,7 @@ module rnv_prp_checker (
     input logic [`RNV_CLASS_W-1:0]              disp_class,
     input logic                                 prp_list_done,
     input logic                                 prp_slot_free,
+    input logic                                 prp_write_slot_ok,
     input logic                                 prp_cmd_req_valid,
     input logic                                 prp_cmd_req_ready,
     input logic [`RNV_TAG_W:0]                  prp_cmd_req_addr,
@@ -24,6 +25,7 @@ module rnv_prp_checker (
     input logic                                 ttw_ready,
     input logic [`RNV_TAG_W-1:0]                ttw_tag,
     input logic [`RNV_LEN_W-1:0]                ttw_len,
+    input logic [2:0]                           ttw_unit_offset,
     input logic [`RNV_SLOT_W-1:0]               ttw_slot,
     input logic                                 ttw_slot_valid,
     input logic                                 ttw_write,
@@ -59,6 +61,7 @@ module rnv_prp_checker (
     input logic [`RNV_TAG_W-1:0]                media_acc_tag,
     input logic                                 h2m_res_req_valid,
     input logic                                 h2m_res_req_ready,
+    input logic [`RNV_CHUNK_W-1:0]              h2m_res_req_chunk,
     input logic                                 h2m_res_rsp_valid,
     input logic                                 h2m_res_rsp_err,
     input logic                                 h2m_res_rsp_last,
@@ -68,6 +71,7 @@ module rnv_prp_checker (
     input logic [`RNV_SEG_LEN_W-1:0]            h2m_res_rsp_len1,
     input logic                                 m2h_res_req_valid,
     input logic                                 m2h_res_req_ready,
+    input logic [`RNV_CHUNK_W-1:0]              m2h_res_req_chunk,
     input logic                                 m2h_res_rsp_valid,
     input logic                                 m2h_res_rsp_err,
     input logic                                 m2h_res_rsp_last,
@@ -91,6 +95,7 @@ module rnv_prp_checker (
     input logic                                 list_fail_valid,
     input logic                                 rej_src_reg,
     input logic [`RNV_NUM_SLOTS-1:0]            slot_busy,
+    input logic [`RNV_NUM_SLOTS-1:0]            slot_write,
     input logic [`RNV_NUM_SLOTS*`RNV_TAG_W-1:0] slot_owner_flat,
     input logic                                 slot_alloc,
     input logic [`RNV_SLOT_W-1:0]               slot_alloc_idx,
@@ -106,6 +111,8 @@ module rnv_prp_checker (
     // Outstanding requests seen at the ports
     logic       h2m_out;
     logic       m2h_out;
+    logic [`RNV_CHUNK_W-1:0] h2m_chunk;
+    logic [`RNV_CHUNK_W-1:0] m2h_chunk;
     logic       cmd_out;
     logic       ttr_out;
     int         beats_expected;
@@ -123,10 +130,14 @@ module rnv_prp_checker (
             burst_beat     <= 0;
         end else begin
 
-            if (h2m_res_req_valid && h2m_res_req_ready) h2m_out <= 1'b1;
-            else if (h2m_res_rsp_valid) h2m_out <= 1'b0;
-            if (m2h_res_req_valid && m2h_res_req_ready) m2h_out <= 1'b1;
-            else if (m2h_res_rsp_valid) m2h_out <= 1'b0;
+            if (h2m_res_req_valid && h2m_res_req_ready) begin
+                h2m_out   <= 1'b1;
+                h2m_chunk <= h2m_res_req_chunk;
+            end else if (h2m_res_rsp_valid) h2m_out <= 1'b0;
+            if (m2h_res_req_valid && m2h_res_req_ready) begin
+                m2h_out   <= 1'b1;
+                m2h_chunk <= m2h_res_req_chunk;
+            end else if (m2h_res_rsp_valid) m2h_out <= 1'b0;
             if (prp_cmd_req_valid && prp_cmd_req_ready) cmd_out <= 1'b1;
             else if (prp_cmd_rsp_valid) cmd_out <= 1'b0;
             if (ttr_req_valid && ttr_req_ready) ttr_out <= 1'b1;
@@ -152,7 +163,7 @@ module rnv_prp_checker (
             && (!prp_cmd_req_write || $stable({prp_cmd_req_lane, prp_cmd_req_wdata})));
     a_ttr_stable: assert property (ttr_req_valid && !ttr_req_ready && !ctl_clear |=> ttr_req_valid && $stable(ttr_req_tag));
     a_ttw_stable: assert property (ttw_valid && !ttw_ready && !ctl_clear
-        |=> ttw_valid && $stable({ttw_tag, ttw_len, ttw_slot, ttw_slot_valid, ttw_write}));
+        |=> ttw_valid && $stable({ttw_tag, ttw_len, ttw_unit_offset, ttw_slot, ttw_slot_valid, ttw_write}));
     a_rej_stable: assert property (rej_valid && !rej_ready && !ctl_clear |=> rej_valid && $stable({rej_tag, rej_status}));
     a_ar_stable: assert property (list_ar_valid && !list_ar_ready && !ctl_clear |=> list_ar_valid && $stable({list_ar_addr, list_ar_len}));
     a_media_stable: assert property (m_media_cmd_valid && !m_media_cmd_ready && !ctl_clear |=> m_media_cmd_valid && $stable({m_media_cmd_tag, m_media_cmd_opcode, m_media_cmd_nsid, m_media_cmd_slba,
@@ -199,11 +210,15 @@ module rnv_prp_checker (
     a_m2h_seg_err_empty: assert property (m2h_res_rsp_valid && m2h_res_rsp_err
         |-> (m2h_res_rsp_len0 == 0) && (m2h_res_rsp_len1 == 0));
 
-    // A chunk shorter than 4 KiB is the command's last
-    a_h2m_short_last: assert property (h2m_res_rsp_valid && !h2m_res_rsp_err && (h2m_res_rsp_len0 + h2m_res_rsp_len1 != 13'd4096)
-        |-> h2m_res_rsp_last);
-    a_m2h_short_last: assert property (m2h_res_rsp_valid && !m2h_res_rsp_err && (m2h_res_rsp_len0 + m2h_res_rsp_len1 != 13'd4096)
-        |-> m2h_res_rsp_last);
+    // Only the first and last chunks of a command are shorter than 4 KiB, and every chunk is whole sectors
+    a_h2m_short_end: assert property (h2m_res_rsp_valid && !h2m_res_rsp_err && (h2m_res_rsp_len0 + h2m_res_rsp_len1 != 13'd4096)
+        |-> h2m_res_rsp_last || (h2m_chunk == '0));
+    a_m2h_short_end: assert property (m2h_res_rsp_valid && !m2h_res_rsp_err && (m2h_res_rsp_len0 + m2h_res_rsp_len1 != 13'd4096)
+        |-> m2h_res_rsp_last || (m2h_chunk == '0));
+    a_h2m_sectors: assert property (h2m_res_rsp_valid && !h2m_res_rsp_err
+        |-> ((h2m_res_rsp_len0 + h2m_res_rsp_len1) & 13'h1FF) == 13'd0);
+    a_m2h_sectors: assert property (m2h_res_rsp_valid && !m2h_res_rsp_err
+        |-> ((m2h_res_rsp_len0 + m2h_res_rsp_len1) & 13'h1FF) == 13'd0);
 
     // List reads stay inside one page, eight beats at most
     a_ar_shape: assert property (list_ar_valid
@@ -223,6 +238,11 @@ module rnv_prp_checker (
     a_ttw_slot_owned: assert property (ttw_valid && ttw_slot_valid
         |-> slot_busy[ttw_slot] && (slot_owner_flat[ttw_slot*`RNV_TAG_W+:`RNV_TAG_W] == ttw_tag));
     a_slot_free_honest: assert property (prp_slot_free == !(&slot_busy));
+
+    // Writes hold at most their share of the slots, and the flag the tracker sees is exact
+    a_write_share: assert property ($countones(slot_busy & slot_write) <= `RNV_WRITE_SLOTS);
+    a_write_ok_honest: assert property (prp_write_slot_ok
+        == (!(&slot_busy) && ($countones(slot_busy & slot_write) < `RNV_WRITE_SLOTS)));
 
     // Statuses carry DNR except a list read error
     a_rej_dnr: assert property (rej_valid

@@ -27,6 +27,7 @@ module rnv_tracker_checker (
     input wire [`RNV_TAG_W-1:0]      disp_tag,
     input wire [`RNV_CLASS_W-1:0]    disp_class,
     input wire                       prp_slot_free,
+    input wire                       prp_write_slot_ok,
     input wire                       prp_list_done,
     input wire                       prp_cmd_req_valid,
     input wire                       prp_cmd_req_ready,
@@ -40,6 +41,7 @@ module rnv_tracker_checker (
     input wire                       ttw_ready,
     input wire [`RNV_TAG_W-1:0]      ttw_tag,
     input wire [`RNV_LEN_W-1:0]      ttw_len,
+    input wire [2:0]                 ttw_unit_offset,
     input wire [`RNV_SLOT_W-1:0]     ttw_slot,
     input wire                       ttw_slot_valid,
     input wire                       ttw_write,
@@ -111,9 +113,11 @@ module rnv_tracker_checker (
     input wire [`RNV_TAG_W-1:0]      tt_wr_addr,
     input wire [`RNV_NUM_TAGS-1:0]   state_low,
     input wire [`RNV_NUM_TAGS-1:0]   state_high,
+    input wire [`RNV_NUM_TAGS-1:0]   state_aux,
     input wire                       pick_load,
     input wire [`RNV_TAG_W-1:0]      pick_tag,
     input wire [`RNV_CLASS_W-1:0]    pick_class,
+    input wire                       pick_write,
     input wire                       list_credit,
     input wire                       state_set,
     input wire [`RNV_TAG_W-1:0]      state_set_tag,
@@ -228,7 +232,7 @@ module rnv_tracker_checker (
         rej_valid && !rej_ready && !ctl_clear |=> rej_valid && $stable({rej_tag, rej_status}));
     a_ttw_stable: assert property (@(posedge clk) disable iff (rst)
         ttw_valid && !ttw_ready && !ctl_clear |=> ttw_valid
-        && $stable({ttw_tag, ttw_len, ttw_slot, ttw_slot_valid, ttw_write}));
+        && $stable({ttw_tag, ttw_len, ttw_unit_offset, ttw_slot, ttw_slot_valid, ttw_write}));
     a_ttr_stable: assert property (@(posedge clk) disable iff (rst)
         ttr_req_valid && !ttr_req_ready && !ctl_clear |=> ttr_req_valid && $stable(ttr_req_tag));
     a_prp_cmd_stable: assert property (@(posedge clk) disable iff (rst)
@@ -392,6 +396,12 @@ module rnv_tracker_checker (
         pick_load && pick_class != `RNV_CLASS_PLAIN |-> list_credit && listed_out == 0);
     a_pick_slot: assert property (@(posedge clk) disable iff (rst)
         pick_load && pick_class == `RNV_CLASS_LONG |-> prp_slot_free);
+    a_pick_write_share: assert property (@(posedge clk) disable iff (rst)
+        pick_load && pick_class == `RNV_CLASS_LONG && pick_write |-> prp_write_slot_ok);
+
+    // The aux bit marks only a mailbox tag or a long Write
+    a_aux_codes: assert property (@(posedge clk) disable iff (rst)
+        (state_aux & (state_low ^ state_high)) == {NUM_TAGS{1'b0}});
     a_disp_new_long: assert property (@(posedge clk) disable iff (rst)
         disp_valid && !$past(disp_valid) && !$past(rst) && disp_class == `RNV_CLASS_LONG
         |-> $past(prp_slot_free) && !$past(ctl_stop));
@@ -437,7 +447,7 @@ endmodule
 bind rnv_tracker rnv_tracker_checker u_checker (
     .*,
     .busy_vec         (u_tags.busy_reg),
-    .pend_vec         (u_disp.pend_reg),
+    .pend_vec         (mbx_pend),
     .alloc_current    (u_tags.next_free_valid_reg),
     .entry_tag        (entry_tag_reg),
     .dq_push          (u_disp.push_valid),
@@ -456,9 +466,11 @@ bind rnv_tracker rnv_tracker_checker u_checker (
     .tt_wr_addr       (tt_wr_addr),
     .state_low        (u_pick.state_low_reg),
     .state_high       (u_pick.state_high_reg),
+    .state_aux        (u_pick.state_aux_reg),
     .pick_load        (u_pick.load),
     .pick_tag         (u_pick.cand_tag_reg),
     .pick_class       (u_pick.cand_class),
+    .pick_write       (u_pick.cand_write),
     .list_credit      (u_pick.list_credit_reg),
     .state_set        (u_pick.set_valid),
     .state_set_tag    (u_pick.set_tag),

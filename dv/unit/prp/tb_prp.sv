@@ -46,6 +46,7 @@ module tb_prp;
     logic [`RNV_CLASS_W-1:0]     disp_class;
     logic                        prp_list_done;
     logic                        prp_slot_free;
+    logic                        prp_write_slot_ok;
     logic                        prp_cmd_req_valid;
     logic                        prp_cmd_req_ready;
     logic [`RNV_TAG_W:0]         prp_cmd_req_addr;
@@ -58,6 +59,7 @@ module tb_prp;
     logic                        ttw_ready;
     logic [`RNV_TAG_W-1:0]       ttw_tag;
     logic [`RNV_LEN_W-1:0]       ttw_len;
+    logic [2:0]                  ttw_unit_offset;
     logic [`RNV_SLOT_W-1:0]      ttw_slot;
     logic                        ttw_slot_valid;
     logic                        ttw_write;
@@ -69,6 +71,7 @@ module tb_prp;
     logic [`RNV_SLOT_W-1:0]      ttr_rsp_slot;
     logic                        ttr_rsp_slot_valid;
     logic                        ttr_rsp_write;
+    logic [2:0]                  ttr_rsp_unit_offset;
     logic                        rej_valid;
     logic                        rej_ready;
     logic [`RNV_TAG_W-1:0]       rej_tag;
@@ -169,6 +172,7 @@ module tb_prp;
     int free_delay_max = 30;
     int fast_latency = 2;
     bit hold_free = 1'b0;
+    int slba_sector = -1;
     bit serial_res = 1'b0;
 
     // Command store, tag table and host memory models
@@ -177,6 +181,7 @@ module tb_prp;
     logic [`RNV_SLOT_W-1:0] tt_slot [NUM_TAGS];
     logic                   tt_slot_valid [NUM_TAGS];
     logic                   tt_write [NUM_TAGS];
+    logic [2:0]             tt_unit_offset [NUM_TAGS];
     bit [63:0] host_mem [bit [63:0]];
     bit        err_beat [bit [63:0]];
     longint    list_page_next = 0;
@@ -215,6 +220,8 @@ module tb_prp;
     logic [14:0]         exp_status [NUM_TAGS];
     int                  exp_len [NUM_TAGS];
     int                  exp_off [NUM_TAGS];
+    int                  exp_unit_bytes [NUM_TAGS];
+    int                  exp_chunks [NUM_TAGS];
     int                  exp_pages [NUM_TAGS];
     int                  exp_class [NUM_TAGS];
     int                  disp_class_of [NUM_TAGS];
@@ -222,6 +229,8 @@ module tb_prp;
     logic [7:0]          exp_opcode [NUM_TAGS];
     logic [31:0]         exp_nsid [NUM_TAGS];
     logic [63:0]         exp_slba [NUM_TAGS];
+    int                  exp_nlb [NUM_TAGS];
+    int                  exp_lbads [NUM_TAGS];
     logic [127:0]        exp_cdw [NUM_TAGS];
     logic [255:0]        exp_word [NUM_TAGS][2];
     bit                  ttw_seen [NUM_TAGS];
@@ -269,6 +278,8 @@ module tb_prp;
         exp_opcode[tag] = opc;
         exp_nsid[tag]   = nsid;
         exp_slba[tag]   = c[383:320];
+        exp_nlb[tag]    = int'(nlb);
+        exp_lbads[tag]  = int'(cfg_lbads);
         exp_cdw[tag]    = c[511:384];
         exp_word[tag][0] = c[255:0];
         exp_word[tag][1] = c[511:256];
@@ -324,6 +335,20 @@ module tb_prp;
         exp_off[tag]    = off;
         exp_pages[tag]  = pages;
 
+        // Chunks are the command's 4 KiB units, counted by LBA with the LBADS that checks it
+        exp_unit_bytes[tag] = 0;
+        exp_chunks[tag]     = 0;
+        if (is_data && status == 0) begin
+            bit [64:0] first_lba;
+            bit [64:0] last_lba;
+            bit [64:0] per_unit;
+            first_lba = {1'b0, exp_slba[tag]};
+            last_lba  = first_lba + 65'(nlb);
+            per_unit  = 65'd1 << (12 - cfg_lbads);
+            exp_chunks[tag]     = int'(last_lba / per_unit - first_lba / per_unit) + 1;
+            exp_unit_bytes[tag] = int'((first_lba % per_unit) << cfg_lbads);
+        end
+
         // A short list ends up in the command store lanes
         if (status == 0 && pages >= 3 && pages <= 4) begin
             exp_word[tag][1][63:0] = exp_page[tag][1];
@@ -351,6 +376,7 @@ module tb_prp;
         c[63:32]   = 1 + ($urandom % cfg_nn);
         c[255:192] = random_page() | 64'(off);
         c[399:384] = nlb[15:0];
+        if (slba_sector >= 0) c[322:320] = 3'(slba_sector);
         blen  = (longint'(nlb) + 1) << cfg_lbads;
         pages = int'((off + blen + 4095) / 4096);
         if (opc == 8'h00) pages = 0;
@@ -399,6 +425,10 @@ module tb_prp;
     int rej_count = 0;
     int res_count = 0;
     int res_err_count = 0;
+    int res_past_end = 0;
+    int res_mid_unit = 0;
+    int res_chunk32 = 0;
+    int res_two_seg = 0;
     int list_cmd_count = 0;
     int short_cmd_count = 0;
     int lane_write_count = 0;
@@ -576,6 +606,7 @@ module tb_prp;
         ttr_rsp_slot       <= tt_slot[tag];
         ttr_rsp_slot_valid <= tt_slot_valid[tag];
         ttr_rsp_write      <= tt_write[tag];
+        ttr_rsp_unit_offset <= tt_unit_offset[tag];
     endfunction
 
     always @(posedge clk) begin
@@ -622,6 +653,9 @@ module tb_prp;
                       $sformatf("tag %0d length %0d, expected %0d", ttw_tag, ttw_len, exp_len[ttw_tag]));
                 check(ttw_slot_valid == (exp_pages[ttw_tag] > 4), $sformatf("tag %0d slot valid", ttw_tag));
                 check(ttw_write == (exp_opcode[ttw_tag] == 8'h01), $sformatf("tag %0d Write flag", ttw_tag));
+                check(int'(ttw_unit_offset) * 512 == exp_unit_bytes[ttw_tag],
+                      $sformatf("tag %0d unit offset %0d sectors, expected %0d bytes", ttw_tag, ttw_unit_offset,
+                                exp_unit_bytes[ttw_tag]));
                 if (ttw_slot_valid) begin
                     check(slot_user[ttw_slot] == -1, $sformatf("slot %0d already held by tag %0d", ttw_slot, slot_user[ttw_slot]));
                     slot_user[ttw_slot] = ttw_tag;
@@ -630,6 +664,7 @@ module tb_prp;
                 tt_slot[ttw_tag]       = ttw_slot;
                 tt_slot_valid[ttw_tag] = ttw_slot_valid;
                 tt_write[ttw_tag]      = ttw_write;
+                tt_unit_offset[ttw_tag] = ttw_unit_offset;
                 ttw_seen[ttw_tag]      = 1'b1;
             end
         end
@@ -692,25 +727,31 @@ module tb_prp;
                 issued[t] = 1'b1;
                 media_count++;
                 media_times.push_back(now());
-                chunks = (exp_len[t] + 4095) / 4096;
+                // Ask for every chunk, the one past the end, and now and then one far past it
+                chunks = exp_chunks[t];
                 jobs_left[t] = 0;
-                for (int c = 0; c <= chunks && c < 32; c++) begin
+                for (int c = 0; c <= chunks + 1; c++) begin
                     j.tag = t;
-                    j.chunk = c;
-                    res_q[$urandom % 2].push_back(j);
-                    jobs_left[t]++;
+                    j.chunk = (c <= chunks) ? c : urange(chunks + 1, 63);
+                    if (c <= chunks || chance(25)) begin
+                        res_q[$urandom % 2].push_back(j);
+                        jobs_left[t]++;
+                    end
                 end
                 if (jobs_left[t] == 0) schedule_free(t);
             end
         end
     end
 
-    // Tracker: dispatch in fetch order, listed commands only with the credit
+    // Tracker: dispatch in fetch order, listed commands only with the credit, long Writes only
+    // while Writes hold fewer than their share of the slots
     function automatic int pick_waiting();
         for (int i = 0; i < trk_q.size(); i++) begin
             int c;
+            bit slot_ok;
             c = disp_class_of[trk_q[i]];
-            if (c == 0 || (credit && (c == 1 || prp_slot_free))) return i;
+            slot_ok = prp_slot_free && (exp_opcode[trk_q[i]] != 8'h01 || prp_write_slot_ok);
+            if (c == 0 || (credit && (c == 1 || slot_ok))) return i;
         end
         return -1;
     endfunction
@@ -750,7 +791,7 @@ module tb_prp;
     // Resolution clients
     logic       rq_valid [2];
     logic [6:0] rq_tag [2];
-    logic [4:0] rq_chunk [2];
+    logic [`RNV_CHUNK_W-1:0] rq_chunk [2];
     bit         res_out [2];
     job_t       res_cur [2];
     longint     res_t0 [2];
@@ -766,31 +807,61 @@ module tb_prp;
     function automatic void check_resolution(input int port, input job_t j, input logic err, input logic last,
                                              input logic [63:0] addr0, input logic [12:0] len0,
                                              input logic [63:0] addr1, input logic [12:0] len1);
-        int len;
-        int off;
-        int chunk_len;
-        int e_len0;
-        int e_len1;
-        string where;
-        len   = exp_len[j.tag];
-        off   = exp_off[j.tag];
-        where = $sformatf("port %0d tag %0d chunk %0d", port, j.tag, j.chunk);
+        int        len;
+        int        off;
+        int        chunks;
+        int        lbads;
+        int        b0;
+        int        b1;
+        int        page;
+        int        page_off;
+        int        e_len0;
+        int        e_len1;
+        bit [64:0] first_lba;
+        bit [64:0] last_lba;
+        bit [64:0] per_unit;
+        bit [64:0] unit;
+        bit [64:0] lba_lo;
+        bit [64:0] lba_hi;
+        string     where;
+        len    = exp_len[j.tag];
+        off    = exp_off[j.tag];
+        chunks = exp_chunks[j.tag];
+        where  = $sformatf("port %0d tag %0d chunk %0d", port, j.tag, j.chunk);
         res_count++;
-        check(last === ((j.chunk + 1) * 4096 >= len), $sformatf("%s last flag %b with length %0d", where, last, len));
-        if (j.chunk * 4096 >= len || (port == 1 && exp_opcode[j.tag] == 8'h01)) begin
+        check(last === (j.chunk >= chunks - 1),
+              $sformatf("%s last flag %b with %0d chunks", where, last, chunks));
+        if (j.chunk >= chunks || (port == 1 && exp_opcode[j.tag] == 8'h01)) begin
             check(err === 1'b1 && len0 == 0 && len1 == 0 && addr0 == 0 && addr1 == 0, {where, " should be an error"});
             res_err_count++;
+            if (j.chunk >= chunks && chunks > 0) res_past_end++;
         end else begin
-            chunk_len = (len - j.chunk * 4096 > 4096) ? 4096 : len - j.chunk * 4096;
-            e_len0 = (chunk_len < 4096 - off) ? chunk_len : 4096 - off;
-            e_len1 = chunk_len - e_len0;
+            // The chunk's LBAs are those of its unit inside the command
+            lbads     = exp_lbads[j.tag];
+            first_lba = {1'b0, exp_slba[j.tag]};
+            last_lba  = first_lba + 65'(exp_nlb[j.tag]);
+            per_unit  = 65'd1 << (12 - lbads);
+            unit      = first_lba / per_unit + 65'(j.chunk);
+            lba_lo    = (unit * per_unit > first_lba) ? unit * per_unit : first_lba;
+            lba_hi    = ((unit + 1) * per_unit - 1 < last_lba) ? (unit + 1) * per_unit - 1 : last_lba;
+            b0        = int'((lba_lo - first_lba) << lbads);
+            b1        = int'((lba_hi + 1 - first_lba) << lbads);
+
+            // Command byte b sits at host page (off + b) / 4096
+            page     = (off + b0) / 4096;
+            page_off = (off + b0) % 4096;
+            e_len0   = (b1 - b0 < 4096 - page_off) ? b1 - b0 : 4096 - page_off;
+            e_len1   = b1 - b0 - e_len0;
+            if (j.chunk == 0 && exp_unit_bytes[j.tag] != 0) res_mid_unit++;
+            if (j.chunk == 32) res_chunk32++;
+            if (e_len1 != 0) res_two_seg++;
             check(err === 1'b0, {where, " unexpected error"});
-            check(addr0 == exp_page[j.tag][j.chunk] + 64'(off) && int'(len0) == e_len0,
+            check(addr0 == exp_page[j.tag][page] + 64'(page_off) && int'(len0) == e_len0,
                   $sformatf("%s segment 0 %h+%0d, expected %h+%0d", where, addr0, len0,
-                            exp_page[j.tag][j.chunk] + 64'(off), e_len0));
-            check(int'(len1) == e_len1 && addr1 == ((e_len1 == 0) ? 64'd0 : exp_page[j.tag][j.chunk+1]),
+                            exp_page[j.tag][page] + 64'(page_off), e_len0));
+            check(int'(len1) == e_len1 && addr1 == ((e_len1 == 0) ? 64'd0 : exp_page[j.tag][page+1]),
                   $sformatf("%s segment 1 %h+%0d, expected %h+%0d", where, addr1, len1,
-                            (e_len1 == 0) ? 64'd0 : exp_page[j.tag][j.chunk+1], e_len1));
+                            (e_len1 == 0) ? 64'd0 : exp_page[j.tag][page+1], e_len1));
         end
     endfunction
 
@@ -843,7 +914,7 @@ module tb_prp;
                     res_cur[p] = res_q[p].pop_front();
                     rq_valid[p] <= 1'b1;
                     rq_tag[p]   <= res_cur[p].tag[6:0];
-                    rq_chunk[p] <= res_cur[p].chunk[4:0];
+                    rq_chunk[p] <= res_cur[p].chunk[`RNV_CHUNK_W-1:0];
                 end
             end
         end
@@ -1035,6 +1106,7 @@ module tb_prp;
             tt_slot[t] = '0;
             tt_slot_valid[t] = 1'b0;
             tt_write[t] = 1'b0;
+            tt_unit_offset[t] = '0;
         end
         repeat (4) @(negedge clk);
         rst = 1'b0;
@@ -1219,6 +1291,107 @@ module tb_prp;
         drain("slot wait");
         check(issued[long_tag] || media_count - base_media == 15, "long list issued once slots freed");
 
+        // Writes hold at most four slots: a long Read passes a long Write that waits for the Writes' share
+        $display("[prp] directed: Write share of the list slots");
+        hold_free = 1'b1;
+        base_media = media_count;
+        for (int i = 0; i < 4; i++) issue(8'h01, 39 + 8 * i, 4 * i, urange(0, 511), INJ_NONE);
+        wait_cycles_for("long Writes taking their share", media_count, base_media + 4, 20000);
+        repeat (5) @(negedge clk);
+        check(prp_slot_free && !prp_write_slot_ok, "four long Writes fill the Writes' share, slots remain");
+        issue(8'h01, 63, 0, urange(0, 511), INJ_NONE);
+        long_tag = last_tag();
+        others.delete();
+        for (int i = 0; i < 3; i++) begin
+            issue(8'h02, 47 + 16 * i, urange(0, 1023) * 4, urange(0, 511), INJ_NONE);
+            others.push_back(last_tag());
+        end
+        repeat (3000) @(negedge clk);
+        foreach (others[i]) check(issued[others[i]], $sformatf("long Read of tag %0d passed the waiting long Write", others[i]));
+        check(!issued[long_tag] && !in_walker[long_tag], "long Write held by the tracker while Writes hold four slots");
+        hold_free = 1'b0;
+        drain("Write share");
+        check(issued[long_tag], "long Write issued once Writes released their slots");
+
+        // A long Write whose list fails gives its slot back to the Writes' share
+        $display("[prp] directed: failed long Writes return their share");
+        hold_free = 1'b1;
+        base_rej = rej_count;
+        for (int i = 0; i < 6; i++) issue(8'h01, 39 + 8 * i, 0, urange(0, 511), (i % 2 == 0) ? INJ_ENTRY : INJ_READ_ERR);
+        base_media = media_count;
+        for (int i = 0; i < 4; i++) issue(8'h01, 47, 8 * i, urange(0, 511), INJ_NONE);
+        wait_cycles_for("long Writes after failed ones", media_count, base_media + 4, 20000);
+        check(rej_count - base_rej == 6, $sformatf("%0d of 6 failing long Writes rejected", rej_count - base_rej));
+        repeat (5) @(negedge clk);
+        check(!prp_write_slot_ok, "four issued long Writes fill the Writes' share");
+        hold_free = 1'b0;
+        drain("failed long Writes");
+
+        // 512-byte LBAs at every sector of a unit, one sector to 128 KiB, PRP1 offsets and list pages
+        $display("[prp] directed: every sector offset in a unit with 512-byte LBAs");
+        cfg_lbads = 4'd9;
+        base_media = media_count;
+        for (int sector = 0; sector < 8; sector++) begin
+            int lengths [12] = '{0, 1, 6, 7, 8, 15, 22, 23, 63, 64, 199, 255};
+            int offsets [6] = '{0, 4, 508, 512, 3072, 4092};
+            slba_sector = sector;
+            foreach (lengths[l]) begin
+                foreach (offsets[o]) begin
+                    int lq;
+                    case (urange(0, 3))
+                        0: lq = 511;
+                        1: lq = 510;
+                        2: lq = 505 - urange(0, 20);
+                        default: lq = urange(0, 511);
+                    endcase
+                    issue(chance(50) ? 8'h02 : 8'h01, lengths[l], offsets[o], lq, INJ_NONE);
+                end
+            end
+            drain($sformatf("sector offset %0d", sector));
+        end
+        slba_sector = -1;
+        $display("[prp]   %0d commands, %0d resolutions: %0d first chunks inside a unit, %0d split, %0d of chunk 32, %0d past the end",
+                 media_count - base_media, res_count, res_mid_unit, res_two_seg, res_chunk32, res_past_end);
+        check(res_mid_unit > 0 && res_two_seg > 0 && res_chunk32 > 0 && res_past_end > 0,
+              "sector sweep reaches short first chunks, split chunks, chunk 32 and indexes past the end");
+
+        // 33-chunk commands in both directions, the list crossing a list page
+        $display("[prp] directed: 33-chunk Reads and Writes");
+        base_lane = res_chunk32;
+        for (int i = 0; i < 8; i++) begin
+            slba_sector = 1 + (i % 7);
+            issue((i % 2 == 0) ? 8'h02 : 8'h01, 255, (i < 4) ? 0 : urange(1, 1023) * 4, 490 + i, INJ_NONE);
+        end
+        slba_sector = -1;
+        drain("33-chunk commands");
+        check(res_chunk32 - base_lane >= 4, $sformatf("%0d resolutions of chunk 32 for eight 33-chunk commands",
+                                                      res_chunk32 - base_lane));
+
+        // LBADS changed while commands wait at the FTL for their data: each keeps its own layout
+        $display("[prp] directed: LBADS change with commands at the FTL");
+        for (int round = 0; round < 4; round++) begin
+            cfg_lbads = (round % 2 == 0) ? 4'd9 : 4'd12;
+            pct_res = 0;
+            base_media = media_count;
+            // Eight commands with at most three Writes, so that none waits for a slot while the tags are held
+            for (int i = 0; i < 8; i++) begin
+                slba_sector = urange(0, 7);
+                issue((i % 3 == 0) ? 8'h01 : 8'h02, (cfg_lbads == 4'd9) ? urange(0, 255) : urange(0, 31),
+                      chance(50) ? 0 : urange(0, 1023) * 4, urange(0, 511), INJ_NONE);
+            end
+            wait_cycles_for("commands at the FTL", media_count, base_media + 8, 40000);
+            cfg_lbads = (round % 2 == 0) ? 4'd12 : 4'd9;
+            for (int i = 0; i < 6; i++) begin
+                slba_sector = urange(0, 7);
+                issue(chance(50) ? 8'h02 : 8'h01, (cfg_lbads == 4'd9) ? urange(0, 255) : urange(0, 31),
+                      chance(50) ? 0 : urange(0, 1023) * 4, urange(0, 511), INJ_NONE);
+            end
+            pct_res = 50;
+            drain("LBADS change at the FTL");
+        end
+        slba_sector = -1;
+        cfg_lbads = 4'd9;
+
         // Random traffic
         $display("[prp] random: 1500 commands");
         pct_misclass = 2;
@@ -1304,7 +1477,7 @@ module tb_prp;
         clear_walker();
         hold_free = 1'b1;
         base_media = media_count;
-        for (int i = 0; i < 9; i++) issue(8'h01, 39, 0, urange(0, 511), INJ_NONE);
+        for (int i = 0; i < 9; i++) issue((i % 2 == 0 && i < 8) ? 8'h01 : 8'h02, 39, 0, urange(0, 511), INJ_NONE);
         repeat (3000) @(negedge clk);
         check(media_count - base_media == 8, $sformatf("%0d long lists issued after clear", media_count - base_media));
         hold_free = 1'b0;

@@ -29,6 +29,7 @@ class tracker_entry;
     bit [2:0]    tt_slot;
     bit          tt_slot_valid;
     bit          tt_write;
+    bit [2:0]    tt_unit_offset;
 endclass
 
 // One dispatch seen on the port, waiting for the walker model
@@ -37,6 +38,7 @@ class dispatch_item;
     int     cls;
     int     released;
     longint taken;
+    bit     write_ok;
 endclass
 
 // A length and offset corner for the classification
@@ -78,6 +80,7 @@ module tb_tracker;
     reg  [2:0]                  cons_done_count;
     reg                         disp_ready;
     reg                         prp_slot_free;
+    reg                         prp_write_slot_ok;
     reg                         prp_list_done;
     reg                         prp_cmd_req_valid;
     reg  [TAG_W:0]              prp_cmd_req_addr;
@@ -87,6 +90,7 @@ module tb_tracker;
     reg                         ttw_valid;
     reg  [TAG_W-1:0]            ttw_tag;
     reg  [`RNV_LEN_W-1:0]       ttw_len;
+    reg  [2:0]                  ttw_unit_offset;
     reg  [`RNV_SLOT_W-1:0]      ttw_slot;
     reg                         ttw_slot_valid;
     reg                         ttw_write;
@@ -134,6 +138,7 @@ module tb_tracker;
     wire [`RNV_SLOT_W-1:0]      ttr_rsp_slot;
     wire                        ttr_rsp_slot_valid;
     wire                        ttr_rsp_write;
+    wire [2:0]                  ttr_rsp_unit_offset;
     wire                        rej_ready;
     wire                        mbx_valid;
     wire [TAG_W-1:0]            mbx_tag;
@@ -178,6 +183,7 @@ module tb_tracker;
         .disp_tag           (disp_tag),
         .disp_class         (disp_class),
         .prp_slot_free      (prp_slot_free),
+        .prp_write_slot_ok  (prp_write_slot_ok),
         .prp_list_done      (prp_list_done),
         .prp_cmd_req_valid  (prp_cmd_req_valid),
         .prp_cmd_req_ready  (prp_cmd_req_ready),
@@ -191,6 +197,7 @@ module tb_tracker;
         .ttw_ready          (ttw_ready),
         .ttw_tag            (ttw_tag),
         .ttw_len            (ttw_len),
+        .ttw_unit_offset    (ttw_unit_offset),
         .ttw_slot           (ttw_slot),
         .ttw_slot_valid     (ttw_slot_valid),
         .ttw_write          (ttw_write),
@@ -202,6 +209,7 @@ module tb_tracker;
         .ttr_rsp_slot       (ttr_rsp_slot),
         .ttr_rsp_slot_valid (ttr_rsp_slot_valid),
         .ttr_rsp_write      (ttr_rsp_write),
+        .ttr_rsp_unit_offset(ttr_rsp_unit_offset),
         .rej_valid          (rej_valid),
         .rej_ready          (rej_ready),
         .rej_tag            (rej_tag),
@@ -272,6 +280,10 @@ module tb_tracker;
     int           h2m_pulse_q [$];
     int           ftl_pulse_q [$];
 
+    // Walker pool model: eight slots, each held by one long list until its tag is freed
+    int           slot_owner [8];
+    bit           slot_is_write [8];
+
     longint edge_count;
     int     passed;
     int     failed;
@@ -309,6 +321,9 @@ module tb_tracker;
     int     handshake_pending;
     int     listed_taken;
     int     long_taken;
+    int     long_write_taken;
+    int     reads_past_writes;
+    int     write_share_peak;
     int     disp_budget;
     int     disp_log [$];
     int     reread_total;
@@ -347,6 +362,7 @@ module tb_tracker;
     int writes_max;
     int background_pct;
     int slot_mode;
+    bit long_sizes;
     bit list_hold;
     int lane_extra_pct;
     bit admin_fill;
@@ -397,6 +413,9 @@ module tb_tracker;
     // Pick a block count that lands in each class often
     function automatic int pick_blocks(input int lbads);
         int span;
+        if (long_sizes) begin
+            return $urandom_range(20480 >> lbads, 131072 >> lbads);
+        end
         case (plain_sizes ? 0 : $urandom_range(0, 9))
             0, 1, 2, 3: span = 8192;
             4, 5, 6:    span = 20480;
@@ -454,6 +473,9 @@ module tb_tracker;
         for (int t = 0; t < NUM_TAGS; t++) begin
             tag_map[t] = null;
         end
+        for (int s = 0; s < 8; s++) begin
+            slot_owner[s] = -1;
+        end
         media_wait.delete();
         mbx_wait.delete();
         media_work.delete();
@@ -499,6 +521,7 @@ module tb_tracker;
         cons_done_count   <= 3'd0;
         disp_ready        <= 1'b0;
         prp_slot_free     <= 1'b1;
+        prp_write_slot_ok <= 1'b1;
         prp_list_done     <= 1'b0;
         prp_cmd_req_valid <= 1'b0;
         prp_cmd_req_addr  <= '0;
@@ -508,6 +531,7 @@ module tb_tracker;
         ttw_valid         <= 1'b0;
         ttw_tag           <= '0;
         ttw_len           <= '0;
+        ttw_unit_offset   <= '0;
         ttw_slot          <= '0;
         ttw_slot_valid    <= 1'b0;
         ttw_write         <= 1'b0;
@@ -759,6 +783,7 @@ module tb_tracker;
     // Walker: write and read back the table, then reject or issue
     task automatic walker_finish(input int tag, input tracker_entry en);
         bit [17:0] len;
+        bit [2:0] unit_offset;
         bit [2:0] slot;
         bit slot_valid;
         bit write_flag;
@@ -766,18 +791,20 @@ module tb_tracker;
         bit ttw_due;
         bit ttr_due;
         int guard;
-        len        = $urandom();
-        slot       = $urandom();
-        slot_valid = $urandom();
-        write_flag = $urandom();
-        together   = chance(40);
+        len         = $urandom();
+        unit_offset = $urandom();
+        slot        = $urandom();
+        slot_valid  = $urandom();
+        write_flag  = $urandom();
+        together    = chance(40);
         take_table();
-        ttw_valid      <= 1'b1;
-        ttw_tag        <= 7'(tag);
-        ttw_len        <= len;
-        ttw_slot       <= slot;
-        ttw_slot_valid <= slot_valid;
-        ttw_write      <= write_flag;
+        ttw_valid       <= 1'b1;
+        ttw_tag         <= 7'(tag);
+        ttw_len         <= len;
+        ttw_unit_offset <= unit_offset;
+        ttw_slot        <= slot;
+        ttw_slot_valid  <= slot_valid;
+        ttw_write       <= write_flag;
         if (together) begin
             ttr_req_valid <= 1'b1;
             ttr_req_tag   <= 7'(tag);
@@ -815,10 +842,12 @@ module tb_tracker;
         check(ttr_rsp_len == len && ttr_rsp_slot == slot && ttr_rsp_slot_valid == slot_valid,
               "table read returns the PRP fields");
         check(ttr_rsp_write == write_flag, "table read returns the Write flag");
-        en.tt_len        = len;
-        en.tt_slot       = slot;
-        en.tt_slot_valid = slot_valid;
-        en.tt_write      = write_flag;
+        check(ttr_rsp_unit_offset == unit_offset, "table read returns the unit offset");
+        en.tt_len         = len;
+        en.tt_unit_offset = unit_offset;
+        en.tt_slot        = slot;
+        en.tt_slot_valid  = slot_valid;
+        en.tt_write       = write_flag;
         table_lock = 1'b0;
         if (chance(reject_pct)) begin
             if (chance(error_pct)) begin
@@ -843,12 +872,13 @@ module tb_tracker;
             if (chance(30)) begin
                 repeat ($urandom_range(0, 2)) @(posedge clk);
                 take_table();
-                ttw_valid      <= 1'b1;
-                ttw_tag        <= 7'(tag);
-                ttw_len        <= $urandom();
-                ttw_slot       <= $urandom();
-                ttw_slot_valid <= $urandom();
-                ttw_write      <= $urandom();
+                ttw_valid       <= 1'b1;
+                ttw_tag         <= 7'(tag);
+                ttw_len         <= $urandom();
+                ttw_unit_offset <= $urandom();
+                ttw_slot        <= $urandom();
+                ttw_slot_valid  <= $urandom();
+                ttw_write       <= $urandom();
                 @(posedge clk);
                 while (!ttw_ready) @(posedge clk);
                 ttw_valid  <= 1'b0;
@@ -895,6 +925,18 @@ module tb_tracker;
                 item = list_q.pop_front();
                 list_busy = 1'b1;
                 walker_identify(item, en);
+                if (en != null && item.cls == LONG) begin
+                    check(en.data[7:0] != 8'h01 || item.write_ok,
+                          "a long Write is loaded only while the Writes' share of slots has room");
+                    if (en.data[7:0] == 8'h01) begin
+                        long_write_taken++;
+                    end else if (!item.write_ok && long_write_waits(item.taken)) begin
+                        reads_past_writes++;
+                    end
+                    if (slot_mode == 3) begin
+                        slot_take(item.tag, en.data[7:0] == 8'h01);
+                    end
+                end
                 if (en != null) begin
                     // Read the list, or hold it as long as the phase asks
                     repeat ($urandom_range(2, 40)) @(posedge clk);
@@ -1002,7 +1044,8 @@ module tb_tracker;
                                     check(ttr_rsp_len == answered.tt_len
                                           && ttr_rsp_slot == answered.tt_slot
                                           && ttr_rsp_slot_valid == answered.tt_slot_valid
-                                          && ttr_rsp_write == answered.tt_write,
+                                          && ttr_rsp_write == answered.tt_write
+                                          && ttr_rsp_unit_offset == answered.tt_unit_offset,
                                           "back-to-back table reread returns the fields of its own tag");
                                 end
                             end
@@ -1016,14 +1059,88 @@ module tb_tracker;
         end
     endtask
 
-    // Walker: a pool slot comes and goes
+    // Count the model's busy slots, or only those held by Writes
+    function automatic int slots_held(input bit writes_only);
+        int n;
+        n = 0;
+        for (int s = 0; s < 8; s++) begin
+            if (slot_owner[s] >= 0 && (!writes_only || slot_is_write[s])) begin
+                n++;
+            end
+        end
+        return n;
+    endfunction
+
+    // A long Write released well before the given cycle still waits for dispatch
+    function automatic bit long_write_waits(input longint by_edge);
+        foreach (media_wait[i]) begin
+            if (media_wait[i].cls == LONG && media_wait[i].data[7:0] == 8'h01
+                && media_wait[i].release_edge >= 0 && media_wait[i].release_edge + 4 < by_edge) begin
+                return 1'b1;
+            end
+        end
+        return 1'b0;
+    endfunction
+
+    // Take a slot for a long list the walker was given, as the walker does at the start of its walk
+    task automatic slot_take(input int tag, input bit write);
+        int free;
+        free = -1;
+        for (int s = 7; s >= 0; s--) begin
+            if (slot_owner[s] < 0) begin
+                free = s;
+            end
+        end
+        check(free >= 0, "a long list is given only while a slot is free");
+        if (write) begin
+            check(slots_held(1'b1) < `RNV_WRITE_SLOTS, "a long Write is given only while Writes hold fewer than four slots");
+        end
+        if (free >= 0) begin
+            slot_owner[free]    = tag;
+            slot_is_write[free] = write;
+        end
+        if (slots_held(1'b1) > write_share_peak) begin
+            write_share_peak = slots_held(1'b1);
+        end
+    endtask
+
+    // Free the slot of a tag as its tag is freed
+    function automatic void slot_release(input int tag);
+        for (int s = 0; s < 8; s++) begin
+            if (slot_owner[s] == tag) begin
+                slot_owner[s] = -1;
+            end
+        end
+    endfunction
+
+    // Walker: a pool slot comes and goes, or follows the pool model
     task automatic slot_loop();
+        bit write_room;
+        write_room = 1'b1;
         forever begin
             @(posedge clk);
             case (slot_mode)
-                0: prp_slot_free <= 1'b1;
-                1: if (chance(4)) prp_slot_free <= !prp_slot_free;
-                default: prp_slot_free <= 1'b0;
+                0: begin
+                    prp_slot_free     <= 1'b1;
+                    prp_write_slot_ok <= 1'b1;
+                end
+                1: begin
+                    if (chance(4)) begin
+                        prp_slot_free <= !prp_slot_free;
+                    end
+                    if (chance(4)) begin
+                        write_room = !write_room;
+                    end
+                    prp_write_slot_ok <= write_room && prp_slot_free;
+                end
+                3: begin
+                    prp_slot_free     <= slots_held(1'b0) < 8;
+                    prp_write_slot_ok <= slots_held(1'b0) < 8 && slots_held(1'b1) < `RNV_WRITE_SLOTS;
+                end
+                default: begin
+                    prp_slot_free     <= 1'b0;
+                    prp_write_slot_ok <= 1'b0;
+                end
             endcase
         end
     endtask
@@ -1296,6 +1413,7 @@ module tb_tracker;
                 void'(free_due.pop_front());
                 tag_free_valid <= 1'b1;
                 tag_free_tag   <= 7'(free_tag_q[0]);
+                slot_release(free_tag_q[0]);
                 tag_map[free_tag_q.pop_front()] = null;
             end else begin
                 tag_free_valid <= 1'b0;
@@ -1308,6 +1426,8 @@ module tb_tracker;
     bit disp_shown;
     bit stop_last;
     bit slot_last;
+    bit write_ok_last;
+    bit disp_write_ok;
     bit disp_ready_seen;
 
     always @(posedge clk) begin
@@ -1378,6 +1498,7 @@ module tb_tracker;
                 if (disp_class == 2'(LONG)) begin
                     check(slot_last, "a long list is loaded only while a pool slot is free");
                 end
+                disp_write_ok = write_ok_last;
             end
             disp_shown <= disp_valid && !disp_ready;
             if (disp_valid && disp_ready) begin
@@ -1386,6 +1507,7 @@ module tb_tracker;
                 item.cls      = disp_class;
                 item.released = released_seq;
                 item.taken    = edge_count;
+                item.write_ok = disp_write_ok;
                 handshake_pending++;
                 disp_log.push_back(disp_tag);
                 if (disp_budget > 0) begin
@@ -1453,6 +1575,7 @@ module tb_tracker;
         end
         stop_last <= ctl_stop;
         slot_last <= prp_slot_free;
+        write_ok_last <= prp_write_slot_ok;
     end
 
     // Start every model process
@@ -1523,6 +1646,7 @@ module tb_tracker;
         hammer_run      = 1'b1;
         admin_fill      = 1'b1;
         plain_sizes     = 1'b0;
+        long_sizes      = 1'b0;
         reread_pct      = 10;
         media_pick_pct  = 40;
     endtask
@@ -1958,6 +2082,30 @@ module tb_tracker;
             $display("[%0d] %0d long lists wait for a slot", edge_count, stale_waiting(LONG, 0));
             slot_mode = 1;
             drain("no pool slot");
+        end
+
+        // Writes hold at most four slots, and long Reads pass long Writes that wait for that share
+        begin : write_share
+            random_knobs();
+            reject_pct        = 0;
+            drop_pct          = 0;
+            admin_pct         = 5;
+            media_pct         = 95;
+            error_pct         = 0;
+            slot_mode         = 3;
+            long_sizes        = 1'b1;
+            media_pick_pct    = 2;
+            entries_left      = 1000;
+            long_write_taken  = 0;
+            reads_past_writes = 0;
+            write_share_peak  = 0;
+            $display("[%0d] Write share of the pool slots, %0d commands", edge_count, entries_left);
+            drain("Write share");
+            $display("[%0d] %0d long Writes, %0d long Reads loaded past a waiting long Write, at most %0d slots held by Writes",
+                     edge_count, long_write_taken, reads_past_writes, write_share_peak);
+            check(write_share_peak == `RNV_WRITE_SLOTS, "Writes fill their share of the slots");
+            check(reads_past_writes != 0, "long Reads pass long Writes that wait for the Writes' share");
+            slot_mode = 1;
         end
 
         // Dispatch round robin by tag: take part of a batch, refill the low tags, then check the order
