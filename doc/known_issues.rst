@@ -10,10 +10,7 @@ run.
 Failing tests
 -------------
 
-* Test ``dma_rate_s1`` fails: it asks for the 80% Write stream rate at host
-  latencies up to 60 cycles that the data mover reached with read-ahead across
-  chunks; chunk starts now wait for stream room so that a held stream cannot stop
-  the shared read channel, and the rate is 76%.
+None.
 
 Checks not run in CI
 --------------------
@@ -45,23 +42,32 @@ Limits of the proofs and models
 Design weaknesses
 -----------------
 
-* The layout needed a macro halo of 5 um and a placement density of 0.50 to close.
-  Its 41.1 ps of hold slack at the fast corner rests on a hold repair margin of
-  50 ps, which adds about 6,900 std cells of hold buffering (``make pnr``).
+* The layout needed a macro halo of 7 um and a placement density of 0.50 to close.
+  Its 44.7 ps of hold slack at the fast corner rests on a hold repair margin of
+  50 ps, which adds 7,026 hold buffers, nearly all on register-to-register paths
+  and on register paths into the macros (``make pnr``, ``syn/README.rst``).
+* The netlist synthesized under the current port constraints fails ``make pnr``
+  with 312 router spacing faults on M4 along the pin edge of the tracker's
+  register-file macro, where the release netlist routes clean under both the old
+  and the current constraints. Halos of 8 and 10 um left 9 and 314 faults along
+  the same edge, so the faults follow where the macro lands.
 * The PRP walker takes one listed command at a time, so listed commands are
   served one list read after another. Under a long host read latency this limits
   listed throughput (by the review's estimate about 8 GB/s for 8 KiB commands with
   an offset at 1 us). Plain commands pass a list being read.
-* H2M starts the reads of a chunk only once its previous packet has left and the
-  FTL shows stream room, so there is no read-ahead across chunks. Write data
-  reaches 95% of the stream at host latencies of 1 to 4 cycles, 76% at 1 to 60 and
-  44% at 100 to 200 (data mover unit test). Long Reads and Writes (over 16 KiB, or
-  16 KiB with an offset) are limited to 8 at the FTL by the 8 list slots.
-* Writes waiting for H2M keep their list slots, so with large Writes all 8 slots
-  can belong to Writes queued behind the one H2M walk, and long Reads wait while
-  M2H is idle. In ``random_multi`` seed 2 the drain took about 240,000 cycles,
-  past the 200,000 that test allowed before the rework; its drain limit was raised
-  to 400,000, because that limit is a hang watchdog, not a target.
+* Long Reads and Writes (over 16 KiB, or 16 KiB with an offset) are limited to 8
+  at the FTL by the 8 list slots, and long Writes to 4 of them.
+* With 16 data reads outstanding, an SQ fetch or a PRP list read can wait behind
+  up to 2,048 beats of Write data when the host returns reads of different IDs in
+  request order: about 2,048 cycles with an FTL that takes a beat every cycle, and
+  about 35,000 with the slowest FTL the stream rule allows (a beat every 17
+  cycles). The list credit is held meanwhile, so listed Reads wait on Write data
+  in that case. The requirements ask for 16 reads outstanding, and bounding the
+  FTL's total stall per packet would be a duty that a banked media buffer cannot
+  promise, so the bound is left as it is.
+* The drain watchdog of ``random_multi`` is 400,000 cycles. It was raised from
+  200,000 while Writes waiting for H2M could hold every list slot; it is a hang
+  watchdog, not a target.
 * A done taken before the first beat of a packet of its own tag (in the same cycle,
   or earlier, or between two chunks) completes the command with the FTL's status,
   and the rest of its data is dropped as naming a tag not at the FTL. A done or

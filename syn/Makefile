@@ -29,7 +29,7 @@ PLATFORM_DIR := $(FLOW_HOME)/platforms/asap7
 # Read a setting as the layout sees it
 setting = $(shell $(MAKE) --no-print-directory -s -f $(CURDIR)/platform.mk DESIGN_CONFIG=$(CONFIG) PLATFORM_DIR=$(PLATFORM_DIR) print-$(1))
 
-.PHONY: synth report pnr pnr-report wiring netlist-check equiv-synth equiv-route netlist-test clean
+.PHONY: synth report pnr pnr-report hold-buffers wiring netlist-check equiv-synth equiv-route netlist-test clean
 
 # Full design at the slow corner, macros last
 synth:
@@ -71,6 +71,16 @@ wiring:
 	  ADDITIONAL_LEFS="$(call setting,ADDITIONAL_LEFS)" \
 	  $(PNR_EXE) -exit $(ROOT)/$(PNR_CHECK_SCRIPT) > $(PNR_WORK)/wiring.log 2>&1 \
 	  || { tail -20 $(PNR_WORK)/wiring.log; echo "pnr: wiring check did not run"; exit 1; }
+
+# Hold buffers of the routed layout by the kind of path they serve
+hold-buffers:
+	@echo "pnr: hold buffers of the final layout by path"
+	cd $(PNR_WORK) && RESULTS_DIR=$(PNR_WORK)/results/asap7/rnv/base PLATFORM_DIR=$(PLATFORM_DIR) \
+	  ADDITIONAL_LEFS="$(call setting,ADDITIONAL_LEFS)" \
+	  WC_LIB_FILES="$(call setting,WC_LIB_FILES)" BC_LIB_FILES="$(call setting,BC_LIB_FILES)" \
+	  $(PNR_EXE) -exit $(CURDIR)/hold_buffers.tcl > $(PNR_WORK)/hold_buffers.log 2>&1 \
+	  || { tail -20 $(PNR_WORK)/hold_buffers.log; echo "pnr: hold buffer report did not run"; exit 1; }
+	cat $(PNR_WORK)/hold_buffers.log
 
 pnr-report:
 	$(PYTHON) $(CURDIR)/report.py layout $(PNR_WORK)

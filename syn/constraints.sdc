@@ -14,6 +14,13 @@ set input_min  50.0
 set output_max [expr {0.20 * $clk_period}]
 set output_min -20.0
 
+# Clock tree latency at the neighbour
+# The neighbour's registers sit on the same clock tree as the block's, so port
+# delays count from the tree's latency, not from the ideal clk edge. The value is
+# the fast corner's shortest latency (114 ps on the release layout) rounded down,
+# which never flatters hold at a port.
+set tree_latency 110.0
+
 # Clock
 create_clock -name clk -period $clk_period -waveform [list 0 [expr {$clk_period / 2.0}]] [get_ports clk]
 
@@ -29,9 +36,9 @@ set_load 2.0 [all_outputs]
 # Synthesis counts such a wide net as buffered, and the flow's design repair
 # after global placement builds the buffer tree, from which point the reset
 # paths are timed at full weight like data.
-set_input_delay -clock clk -max $input_max $inputs_except_clock
-set_input_delay -clock clk -min $input_min $inputs_except_clock
+set_input_delay -clock clk -max [expr {$tree_latency + $input_max}] $inputs_except_clock
+set_input_delay -clock clk -min [expr {$tree_latency + $input_min}] $inputs_except_clock
 
 # Output delays
-set_output_delay -clock clk -max $output_max [all_outputs]
-set_output_delay -clock clk -min $output_min [all_outputs]
+set_output_delay -clock clk -max [expr {$output_max - $tree_latency}] [all_outputs]
+set_output_delay -clock clk -min [expr {$output_min - $tree_latency}] [all_outputs]

@@ -1,0 +1,67 @@
+# Hold buffers of a routed layout by path
+
+foreach name {RESULTS_DIR PLATFORM_DIR ADDITIONAL_LEFS WC_LIB_FILES BC_LIB_FILES} {
+    if {![info exists ::env($name)]} {
+        error "hold_buffers.tcl: $name is not set"
+    }
+}
+
+# Load the final layout at both corners
+puts "hold buffers: loading $::env(RESULTS_DIR)/6_final.odb"
+define_corners WC BC
+foreach corner {WC BC} {
+    foreach lib $::env(${corner}_LIB_FILES) {
+        read_liberty -corner $corner $lib
+    }
+}
+read_lef $::env(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef
+read_lef $::env(PLATFORM_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef
+foreach lef $::env(ADDITIONAL_LEFS) {
+    read_lef $lef
+}
+read_db $::env(RESULTS_DIR)/6_final.odb
+read_sdc $::env(RESULTS_DIR)/6_final.sdc
+set_propagated_clock [all_clocks]
+read_spef $::env(RESULTS_DIR)/6_final.spef
+
+# Name the kind of a path's start or end
+proc point_kind {point} {
+    set name [get_full_name $point]
+    if {[llength [get_ports -quiet $name]]} {
+        if {$name eq "rst"} {
+            return reset
+        }
+        return port
+    }
+    set cell [get_property [get_cells -of_objects $point] ref_name]
+    if {[string match fake* $cell]} {
+        return macro
+    }
+    return register
+}
+
+# Sort each hold buffer by the worst early path through it
+set buffers [get_cells hold*]
+puts "hold buffers: [llength $buffers] found, timing each"
+array set count {}
+foreach buffer $buffers {
+    set input [get_pins -of_objects $buffer -filter "direction == input"]
+    set path [find_timing_paths -through $input -path_delay min]
+    if {[llength $path]} {
+        set start [point_kind [get_property $path startpoint]]
+        set end [point_kind [get_property $path endpoint]]
+        set kind "$start to $end"
+    } else {
+        set kind unconstrained
+    }
+    incr count($kind)
+}
+
+# Print the counts, largest first
+set rows {}
+foreach kind [array names count] {
+    lappend rows [list $count($kind) $kind]
+}
+foreach row [lsort -integer -decreasing -index 0 $rows] {
+    puts [format "hold buffers: %6d  %s" {*}$row]
+}

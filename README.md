@@ -128,7 +128,7 @@ Makefile.
 | completion latency, done or last data B to CQ AW | at most 12 cycles | 12 cycles, worst of 50 | `make test` (`top_completion_latency_idle_s1`) |
 | flip-flops outside SRAM macros | at most 11,000 | 10,146 | `make synth` |
 | worst setup slack after synthesis, 333 MHz slow corner | 0 or more | +284 ps | `make synth` |
-| layout: setup and hold slack (hold repair margin 50 ps), router DRC | 0 or more, 0 | +1061 ps, +40.4 ps, 0 violations | `make pnr` |
+| layout: setup and hold slack (hold repair margin 50 ps), router DRC | 0 or more, 0 | +997 ps, +44.7 ps, 0 violations | `make pnr` |
 | netlists equal to the RTL | proved | synthesized and routed both proved | `make -C syn equiv-synth equiv-route` |
 | synthesized netlist, `four_slot` and reset from X | pass | both pass (405 checks from X) | `make -C syn netlist-test netlist-check` |
 | completion invariants at 4 CQ slots, 2 SQs, 4 tags | proved | proved unbounded by k-induction (depth 4, 9 and 10) | `make formal` |
