@@ -202,7 +202,8 @@ held, and must accept and discard the rest of a Write it has failed.
 Media abort
 ~~~~~~~~~~~
 
-The block raises ``media_abort_req`` in a controller reset. The FTL finishes any
+The block raises ``media_abort_req`` in the first cycle of a controller reset,
+before it accepts another done. The FTL finishes any
 packet in progress on ``s_axis_m2h``, drops every tag and raises
 ``media_abort_ack``. It takes ``m_axis_h2m`` under the 16-cycle rule at all times,
 before, during and after the abort, because every started chunk still arrives as
@@ -306,8 +307,9 @@ CC.SHN written 01/10   CSTS.SHST = 01, I/O SQs are no longer fetched (admin
 CC.EN 1 to 0           Fetch, dispatch and new host reads and writes stop at
                        once; bursts already started finish. The block raises
                        ``media_abort_req`` and logs event 5. When the FTL has
-                       acknowledged, firmware has written RESET_ACK and every
-                       host read and write has its response, the block clears
+                       acknowledged, firmware has written RESET_ACK, every
+                       host read and write has its response and every started
+                       Write chunk has left on ``m_axis_h2m``, the block clears
                        every queue, tag, fence and pending interrupt and then
                        clears CSTS.RDY, CSTS.SHST and CSTS.CFS. No host write is
                        issued once RDY is 0. CC, AQA, ASQ, ACQ, the MSI-X table

@@ -1,7 +1,7 @@
 # Protocol models
 
 BUILD  ?= ../build/model
-MODELS := ring cpl_path
+MODELS := ring cpl_path h2m_credit
 LIMIT  ?= 300
 RUMUR  ?= rumur
 CC     ?= gcc
@@ -62,6 +62,19 @@ drop_sets_error@cpl_path@s/skid\[skid_count\].drop := new_drop;/skid[skid_count]
 slot_free_at_done@cpl_path@s/slot_free := free_in;/slot_free := done_accept;/;s/if slot_free then slot_tag := free_tag; endif;/if slot_free then slot_tag := ftl_done_tag; endif;/@list slot its tag does not own
 release_at_return@ring@s/  release := release + reads\[0\].size;//;s/  reads\[i\].returned := true;/  reads[i].returned := true; release := release + reads[i].size;/@before the consume that covers it
 release_after_fatal@ring@s/dq_count > 0 \& release > 0 \& !c_fatal/dq_count > 0 \& release > 0/@before the consume that covers it\|SQHD does not cover
+credit_at_packet@h2m_credit@s/^  credit := credit - 1;//;s/^    reserved := reserved - 1;/    reserved := reserved - 1;\n    credit := credit - 1;/@credit counts agree\|no credit outstanding
+clear_keeps_room@h2m_credit@s/^  abort_ack := true;/  abort_ack := true;\n  reserved := 0;/@credit counts agree
+rst_block_only@h2m_credit@/^rule "rst"/,/^end;/{/reset_ftl();/d}@credit counts agree
+clear_before_sent@h2m_credit@s/ctl = C_STOP \& abort_ack \& queue_count = 0/ctl = C_STOP \& abort_ack/@credit counts differ after a controller reset
+done_not_held@h2m_credit@s/^  done_valid \& !done_held()/  done_valid/@before its last chunk left
+held_passed_over@h2m_credit@/if writes\[done_write\].pending then pick := done_write; endif;/d@held Write passed over
+ftl_waits_for_done@h2m_credit@s/^  queue_count > 0 \& (queue/  queue_count > 0 \& !done_valid \& (queue/@deadlock
+no_filler@h2m_credit@s/queue\[0\].sent < queue\[0\].issued | ctl = C_STOP/queue[0].sent < queue[0].issued/@deadlock
+grant_past_room@h2m_credit@s/^  room_used() < ROOM/  room_used() <= ROOM/@within the FTL's room\|credit counter overflows
+ack_with_command@h2m_credit@s/ftl = F_DROP \& !command_offered()/ftl = F_DROP/@withdraws an offered media command
+credit_at_request@h2m_credit@s/^  credit := credit - 1;//;s/^  plan_asked := true;/  plan_asked := true;\n  credit := credit - 1;/@credit counts
+grant_waits_for_done@h2m_credit@s/^  room_used() < ROOM/  room_used() < ROOM \& !done_valid/@deadlock
+enable_with_done@h2m_credit@s/ctl = C_CLEARED \& !abort_ack \& !done_valid/ctl = C_CLEARED \& !abort_ack/@done for a Write not at the FTL\|before its last chunk left
 endef
 export MUTANT_TABLE
 

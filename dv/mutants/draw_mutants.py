@@ -33,19 +33,27 @@ OPERATORS = [
 ]
 
 CONTROL_WORDS = re.compile(r"\b(if|case|state|valid|ready|busy|full|empty|grant|stop|clear|done|pop|push|last|_en)\b|valid|ready|state")
+WIRE_ASSIGN = re.compile(r"^(\s*wire\b[^=;]*=)(?!=)(.*)$")
 SKIP = re.compile(r"^\s*(//|`|module|endmodule|input|output|wire|reg|localparam|parameter|integer|genvar|\)|\(|begin|end\b|else\b|default|assign\s+\w+\s*=\s*\w+;$)")
 
 
-def candidates(path):
+def candidates(path, wire_assigns=False):
     rows = []
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             text = line.rstrip("\n")
-            if SKIP.match(text) or not text.strip():
+            if not text.strip():
                 continue
+            # A wire declared with its value is mutated on the right-hand side only
+            head, body = "", text
+            if SKIP.match(text):
+                declared = WIRE_ASSIGN.match(text) if wire_assigns else None
+                if not declared:
+                    continue
+                head, body = declared.groups()
             for name, pattern, replacement in OPERATORS:
-                if re.search(pattern, text):
-                    new = re.sub(pattern, replacement, text, count=1)
+                if re.search(pattern, body):
+                    new = head + re.sub(pattern, replacement, body, count=1)
                     if new != text:
                         kind = "control" if CONTROL_WORDS.search(text) else "data"
                         rows.append((number, text, new, name, kind))
@@ -71,6 +79,12 @@ def main():
     parser.add_argument("--only", default="", help="draw for these units only, comma separated")
     parser.add_argument("--again", type=int, default=0,
                         help="draw this many more rows for units already drawn, with --seed other than 1")
+    parser.add_argument("--files", default="",
+                        help="draw from these files of the units only, comma separated")
+    parser.add_argument("--match", default="",
+                        help="draw only lines whose text matches this regular expression")
+    parser.add_argument("--wire-assigns", action="store_true",
+                        help="also draw wires declared with their value (draws from seed 3 on)")
     args = parser.parse_args()
 
     units = []
@@ -92,14 +106,19 @@ def main():
     else:
         units = [unit for unit in units if unit[0] not in drawn_units]
     units = [unit for unit in units if wanted is None or unit[0] in wanted]
+    if args.files:
+        chosen = set(args.files.split(","))
+        units = [unit[:3] + ([path for path in unit[3] if path in chosen],) for unit in units]
     next_id = max([int(row["id"][1:]) for row in existing] + [0]) + 1
 
     new_rows = []
     for unit, count, test, files in units:
         pool = []
         for path in files:
-            pool += [(path,) + row for row in candidates(path)]
+            pool += [(path,) + row for row in candidates(path, args.wire_assigns)]
         pool = [row for row in pool if (row[0], str(row[1])) not in taken]
+        if args.match:
+            pool = [row for row in pool if re.search(args.match, row[2])]
         if not pool:
             continue
         order = shuffled(pool, f"{args.seed}-{unit}")
