@@ -560,6 +560,9 @@ module rnv_ftl_top (
     wire [31:0]                                        gcop_req_name;
     wire                                               gcop_done_valid;
     wire [`RNV_FTL_FST_W-1:0]                          gcop_done_status;
+    wire [`RNV_FTL_RST_W-1:0]                          gcop_raw_dstat;
+    wire [`RNV_FTL_RST_W-1:0]                          gcop_raw_mstat;
+    wire [`RNV_FTL_META_W-1:0]                         gcop_raw_meta;
     wire                                               gc_evt_valid;
     wire [`RNV_FTL_EVT_W-1:0]                          gc_evt_type;
     wire [`RNV_FTL_EVT_VALUE_W-1:0]                    gc_evt_value;
@@ -598,6 +601,9 @@ module rnv_ftl_top (
     rnv_ftl_regs u_regs (
         .clk              (clk),
         .rst              (rst),
+        .gcop_raw_dstat   (gcop_raw_dstat),
+        .gcop_raw_mstat   (gcop_raw_mstat),
+        .gcop_raw_meta    (gcop_raw_meta),
         .s_fw_awaddr      (s_fw_awaddr),
         .s_fw_awvalid     (s_fw_awvalid),
         .s_fw_awready     (s_fw_awready),
@@ -1174,6 +1180,9 @@ module rnv_ftl_top (
     rnv_ftl_alloc u_alloc (
         .clk                (clk),
         .rst                (rst),
+        .cfg_pause          (cfg_pause),
+        .cfg_wm_reserve     (cfg_wm_reserve),
+        .free_count         (free_count),
         .cfg_enable         (cfg_enable),
         .cfg_last_page      (cfg_last_page),
         .cfg_idle_time      (cfg_idle_time),
@@ -1295,6 +1304,8 @@ module rnv_ftl_top (
     rnv_ftl_fsched u_fsched (
         .clk                 (clk),
         .rst                 (rst),
+        .pace_valid          (pace_valid),
+        .pace_on             (pace_on),
         .m_flash_cmd_valid   (m_flash_cmd_valid),
         .m_flash_cmd_ready   (m_flash_cmd_ready),
         .m_flash_cmd_id      (m_flash_cmd_id),
@@ -1385,6 +1396,7 @@ module rnv_ftl_top (
     rnv_ftl_blk u_blk (
         .clk              (clk),
         .rst              (rst),
+        .cfg_last_page    (cfg_last_page),
         .cfg_die_mask     (cfg_die_mask),
         .cfg_wm_reserve   (cfg_wm_reserve),
         .cfg_bucket_shift (cfg_bucket_shift),
@@ -1440,6 +1452,10 @@ module rnv_ftl_top (
     rnv_ftl_gc u_gc (
         .clk                (clk),
         .rst                (rst),
+        .cfg_die_mask       (cfg_die_mask),
+        .gcop_raw_dstat     (gcop_raw_dstat),
+        .gcop_raw_mstat     (gcop_raw_mstat),
+        .gcop_raw_meta      (gcop_raw_meta),
         .cfg_enable         (cfg_enable),
         .cfg_pause          (cfg_pause),
         .cfg_last_page      (cfg_last_page),
