@@ -25,6 +25,8 @@ rtl/ftl/rnv_ftl_map_bulk.v
 rtl/ftl/rnv_ftl_map.v
 rtl/ftl/rnv_ftl_mcache.v
 rtl/ftl/rnv_ftl_alloc_stream.v
+rtl/ftl/rnv_ftl_alloc_meta.v
+rtl/ftl/rnv_ftl_alloc_flush.v
 rtl/ftl/rnv_ftl_alloc.v
 rtl/ftl/rnv_ftl_fsched_prog.v
 rtl/ftl/rnv_ftl_fsched_read.v
