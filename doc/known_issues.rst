@@ -42,15 +42,13 @@ Limits of the proofs and models
 Design weaknesses
 -----------------
 
-* The layout needed a macro halo of 7 um and a placement density of 0.50 to close.
-  Its 44.7 ps of hold slack at the fast corner rests on a hold repair margin of
-  50 ps, which adds 7,026 hold buffers, nearly all on register-to-register paths
-  and on register paths into the macros (``make pnr``, ``syn/README.rst``).
-* The netlist synthesized under the current port constraints fails ``make pnr``
-  with 312 router spacing faults on M4 along the pin edge of the tracker's
-  register-file macro, where the release netlist routes clean under both the old
-  and the current constraints. Halos of 8 and 10 um left 9 and 314 faults along
-  the same edge, so the faults follow where the macro lands.
+* The layout needs a macro halo of 7 um, a placement density of 0.50 and the
+  tracker's register file placed by hand to close. Left to the placer, the register
+  file can land where an M5 track crosses its pins, and the router then leaves up
+  to 314 spacing faults at them (``make pnr``, ``syn/README.rst``).
+* The 38.8 ps of hold slack at the fast corner rests on a hold repair margin of
+  50 ps. Of the 9,198 hold buffers, 6,734 sit on register-to-register paths and on
+  register paths into the macros (``make -C syn hold-buffers``).
 * The PRP walker takes one listed command at a time, so listed commands are
   served one list read after another. Under a long host read latency this limits
   listed throughput (by the review's estimate about 8 GB/s for 8 KiB commands with

@@ -17,6 +17,12 @@ export ADDITIONAL_LIBS  = $(foreach macro,$(RNV_MACROS),$(PLATFORM_DIR)/lib/NLDM
 export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 7 7
 
+# Register file placed by hand
+# The placer puts a macro at any x. Where an M5 track crosses the register
+# file's pins, the router lands vias there that reach the file's own power
+# straps, so the file goes to a checked x and the other macros to the placer.
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)macro_place.tcl
+
 # Corners, slow for setup and fast for hold
 export CORNER       = WC
 export CORNERS      = WC BC
@@ -24,8 +30,8 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Hold repair margin, in ps
-# Routing takes back about 8 ps of hold slack after the last repair, and a
-# repair to zero left 10 ps at the fast corner, so hold is repaired to 50 ps.
+# Routing takes back 5 to 11 ps of hold slack after the last repair, and a
+# repair to zero left 13 to 16 ps at the fast corner, so hold is repaired to 50 ps.
 export HOLD_SLACK_MARGIN = 50
 
 # Floorplan and placement

@@ -126,15 +126,15 @@ Makefile.
 | largest number of commands at the FTL, 128 Reads submitted | 128 for 16 KiB Reads | 4 KiB: 128, 16 KiB: 128, 64 KiB: 8, 128 KiB: 8 | `make test` (`top_dispatch_tags_*`) |
 | fetch latency, idle doorbell to first AR | at most 20 cycles | 16 cycles, worst of 50 | `make test` (`top_fetch_latency_idle_s1`) |
 | completion latency, done or last data B to CQ AW | at most 12 cycles | 12 cycles, worst of 50 | `make test` (`top_completion_latency_idle_s1`) |
-| flip-flops outside SRAM macros | at most 11,000 | 10,146 | `make synth` |
-| worst setup slack after synthesis, 333 MHz slow corner | 0 or more | +284 ps | `make synth` |
-| layout: setup and hold slack (hold repair margin 50 ps), router DRC | 0 or more, 0 | +997 ps, +44.7 ps, 0 violations | `make pnr` |
-| netlists equal to the RTL | proved | synthesized and routed both proved | `make -C syn equiv-synth equiv-route` |
-| synthesized netlist, `four_slot` and reset from X | pass | both pass (405 checks from X) | `make -C syn netlist-test netlist-check` |
+| flip-flops outside SRAM macros | at most 11,000 | 10,243 (release 1.0: 10,146) | `make synth` |
+| worst setup slack after synthesis, 333 MHz slow corner | 0 or more | +157.6 ps | `make synth` |
+| layout: setup and hold slack (hold repair margin 50 ps), router DRC | 0 or more, 0 | +647.6 ps (slow corner), +38.8 ps (fast corner), 0 violations | `make pnr` |
+| netlists equal to the RTL | proved | synthesized and routed both proved (35 s each) | `make -C syn equiv-synth equiv-route` |
+| synthesized netlist, `four_slot` and reset from X | pass | both pass (1,911 checks in `four_slot`, 405 from X) | `make -C syn netlist-test netlist-check` |
 | completion invariants at 4 CQ slots, 2 SQs, 4 tags | proved | proved unbounded by k-induction (depth 4, 9 and 10) | `make formal` |
 | mutants (36 rows) | every one killed, proved equivalent or waived (at most two) | 33 killed, 2 proved equivalent, 1 waived | `make mutants` |
 | line and branch coverage of the RTL | at least 90% each | 99.1% lines, 99.1% branches, every cover point reached (473 s on 8 cores) | `make coverage` |
 | protocol models | no error within 5 minutes | ring 6.0 M states in 77 s, completion path 3.7 M states in 137 s (machine shared with other runs); 20 seeded faults found | `make model`, `make -C model mutants` |
 
 The known-issues list is `doc/known_issues.rst`. Layout is run on the whole
-design (about 47,400 cells after synthesis), not unit by unit.
+design (48,397 cells after synthesis), not unit by unit.
