@@ -47,14 +47,20 @@ write monitor      Sees every host write in arrival order. A CQ write must go to
                    with the media byte at its offset.
 FTL model          Accepts media commands with random backpressure and checks each
                    against the reference model (opcode, NSID, SLBA, CDW12 to CDW15,
-                   length, tag not busy). It streams Read chunks in random order,
-                   interleaving tags at packet boundaries with random gaps, and checks
-                   every Write chunk byte against the host buffer, the chunk order, the
-                   beat count and ``tuser[5]``. It gives dones out of order, can fail
-                   commands, give an early Write done, or end a Read packet one beat
-                   early or late, and runs the abort handshake. A test can hold
-                   ``m_media_cmd_ready``, ``m_axis_h2m_tready`` or the dones low, start
-                   random holds of up to thousands of cycles on each, release held dones
+                   length, tag not busy). It cuts every command into chunks on 4 KiB
+                   units from SLBA and LBADS, so the first and last chunk can be
+                   short. It streams Read chunks in random order, interleaving tags at
+                   packet boundaries with random gaps, and checks every Write chunk's
+                   index (``tuser[5:0]``), beat count, order and bytes against the host
+                   buffer, and its flag (``tuser[6]``). It gives dones out of order,
+                   can fail commands, give an early Write done, or end a Read packet
+                   one beat early or late, and runs the abort handshake. It grants H2M
+                   credits at a set rate, never more than 32 outstanding, counts them as
+                   the block sees them (kept across a controller reset, cleared by
+                   ``rst``), and fails a packet whose first beat arrives with none
+                   outstanding. A test can stop the credits, grant a set number, hold
+                   ``m_media_cmd_ready`` or the dones low, start random holds of up to
+                   thousands of cycles on each (an H2M hold stops the credits), release held dones
                    back to back, or freeze every accepted command (no data, no done). It
                    counts the commands at the FTL and keeps the largest count. It can
                    inject a packet or a done naming a chosen tag, or the tag of the done
@@ -65,16 +71,13 @@ FTL model          Accepts media commands with random backpressure and checks ea
                    tag, the model takes no media command of that tag, so the tag stays
                    away from the FTL. Faults wait while CC.EN is cleared, and one taken
                    then fails the test, because a controller reset logs no event.
-                   Once the model has shown ``m_axis_h2m_tready`` high with ``tvalid``
-                   low, it owes the next H2M packet, and until that packet's last beat
-                   it holds ``tready`` low for at most 16 cycles at a time. Holds of
-                   H2M, asked by a test or drawn at random, start only at a packet
-                   boundary. Inside an M2H packet, ``tvalid`` is low for at most 16
-                   cycles at a time after the first beat. While the done of a Write with
-                   data still to send is held, the next H2M packet must be that Write's.
-                   Only a packet owed before the hold began (shown ``tready`` up to that
-                   cycle) may come first. A Read's done is queued only after the last
-                   beat of every chunk of the Read.
+                   It takes every offered H2M beat with ``tready`` low for at most 16
+                   cycles at a time, inside and between packets. Inside an M2H packet,
+                   ``tvalid`` is low for at most 16 cycles at a time after the first
+                   beat. While the done of a Write with data still to send is held, the
+                   next new Write on H2M must be that one, after at most three others
+                   already chosen. A Read's done is queued only after the last beat of
+                   every chunk of the Read.
 firmware model     Serves the event log and the mailbox through the firmware slave:
                    ENABLE, SHUTDOWN and CTRL_RESET, queue create and delete by queue
                    operations, Identify (a 4 KiB pattern written into host memory),
@@ -99,13 +102,12 @@ interrupt monitor  Compares ``fw_irq`` with every FW_IRQ_STATUS read and the ena
 H2M monitor        Checks every byte of every H2M packet against host memory and the ID 2
                    reads accepted on ``m_axi`` for the same command: a byte whose read was
                    issued carries the host data, and any other byte is zero, may only
-                   appear during a controller reset, and needs ``tuser[5]``. Bytes of a
+                   appear during a controller reset, and needs ``tuser[6]``. Bytes of a
                    beat that answered SLVERR are not compared, and a chunk with such a
                    beat and no filler is checked only for its flag. A Write's chunk
                    counts as started at the first ID 2 read of a beat that holds bytes of
-                   that chunk and of no other. At that read the FTL must have shown
-                   ``tready`` high with ``tvalid`` low since the last H2M packet ended,
-                   and no other chunk may be started and not yet sent.
+                   that chunk and of no other. The chunks started since ``rst`` must
+                   never outnumber the credits granted before that cycle.
 reference model    Predicts each command's completion: status from the check table, the
                    FTL's status, injected data errors or the admin rules, DW0, and that
                    SQHD lies between the last known head and the tail doorbell and has
@@ -133,9 +135,11 @@ Decisions where the specification leaves room
   Every other opcode completes with Invalid Command Opcode (0x4001).
 - The outputs must be idle from the second cycle of reset, because the reset is
   synchronous.
-- A chunk touching a page that answered a read error must carry ``tuser[5]``, and
+- A chunk touching a page that answered a read error must carry ``tuser[6]``, and
   no other chunk may, except during a controller reset.
-- An H2M packet may not start later than two cycles after the abort request.
+- An H2M packet may arrive during the abort and until CC.EN is set again, because
+  chunks started before the request still end as packets. The FTL model takes it
+  and counts its credit.
 - The FW_IRQ_STATUS value is sampled between the AR handshake and the first
   RVALID cycle, so ``fw_irq`` is compared over that window. A write to
   FW_IRQ_ENABLE, MBX_POP or EVT_POP has taken effect on ``fw_irq`` two cycles
@@ -175,22 +179,28 @@ Decisions where the specification leaves room
   such tag must each be taken within 300 cycles. Each must log FTL_PROTOCOL with its
   tag, unless the event log reports a lost event, because the two arrive from one
   source within a few cycles.
-- The FTL model holds ``m_axis_h2m_tready`` low only while no early Write done is
-  offered, because the FTL must go on taking H2M data while such a done is held.
-- The FTL owes the next H2M packet from the first cycle in which it shows ``tready``
-  high with ``tvalid`` low after a packet has ended, even if that packet starts much
-  later, so a hold asked for while a packet is owed starts after that packet.
+- An H2M hold of the FTL model stops its credits, except while an early Write done
+  is offered. The specification does not say that the FTL must grant credits while
+  a Write's done is held, but without them the Write cannot finish and the done
+  channel stays blocked, so the model grants them.
+- A credit counts for the block from the cycle after ``h2m_credit`` is high, so the
+  FTL model counts it in that cycle and stops granting at 32 outstanding.
 - A Write's done counts as held from the first cycle in which it is valid while
-  ``s_media_done_ready`` is low and the Write has chunks left to send. A packet of
-  another Write may start first only if the FTL had shown ``tready`` high with
-  ``tvalid`` low up to that cycle and no packet was in progress, because the block
-  may have started that chunk's reads before it saw the done.
+  ``s_media_done_ready`` is low and the Write has chunks left to send. After that,
+  packets of at most three other Writes that had sent nothing may come before the
+  held Write's first packet. A Write whose data read the H2M monitor saw before the
+  done was held counts as in progress, not as one of the three, because several
+  chunks can be started at once.
+- The end of a controller reset cannot be seen at the stream ports, so
+  ``credit_reset`` grants a credit in the cycle after the FTL model sees
+  ``media_abort_req`` low.
 - No list slot count is specified, so only 4 KiB and 16 KiB Reads (no list, or a
   list of three entries) must reach 128 at the FTL at once. For 64 KiB and 128 KiB
   Reads ``dispatch_tags`` prints the count and checks completion only.
 - A media command offered no later than the cycle in which ``media_abort_req``
   rises may still be taken during the abort, because its valid cannot be
-  withdrawn. The FTL model drops it with every tag. One offered later is an error.
+  withdrawn. The FTL model drops it with every tag, or at once when it has already
+  dropped them. One offered later is an error.
 
 Tests
 -----
@@ -275,7 +285,7 @@ review_early_write_done   Writes of 8 to 128 KiB with host read latency up to 40
                           only their own data.
 review_h2m_read_error     A 4 KiB Write whose host data read answers SLVERR on one beat
                           (middle, last, first, and in the second page of a PRP1 offset
-                          of 0x800). Exactly one chunk carries ``tuser[5]``, the Write
+                          of 0x800). Exactly one chunk carries ``tuser[6]``, the Write
                           completes with Data Transfer Error, and a Read returns the
                           media bytes saved before the Write. A clean Write of the same
                           blocks is then stored.
@@ -356,11 +366,13 @@ dispatch_list_slots       The FTL freezes. Eight 64 KiB Reads reach it and keep 
                           KiB (aligned, lists of three entries) on the same SQ, and in a
                           second round 4 KiB with an offset, 8 KiB and 12 KiB on two SQs.
                           Every short Read must reach the FTL within 20,000 cycles.
-dispatch_h2m_blocked      The FTL holds ``m_axis_h2m_tready`` low. Ten Writes of 4 to 64
-                          KiB are queued, and the hold starts once the packet the FTL owed
-                          has ended. Then 18 Reads follow on the same SQ and on another.
-                          Every Read must complete within 60,000 cycles while no H2M packet
-                          moves and no Write with data left completes. Two rounds.
+dispatch_h2m_blocked      The FTL stops granting credits. Ten Writes of 16 to 64 KiB spend
+                          the credits still held, and some must be left with data. Then
+                          18 Reads of 4 to 64 KiB, with and without lists, follow on the
+                          same SQ and on another. Every Read must complete within 60,000
+                          cycles while no H2M packet moves, no data read of a Write is
+                          issued and no Write with data left completes, and fetch and
+                          list reads must be seen in that time. Two rounds.
 dispatch_tags             128 Reads of ``+READ_KIB`` (4, 16, 64 or 128) on four SQs against
                           a frozen FTL. The test prints the largest number of commands at
                           the FTL, which must be 128 for 4 and 16 KiB, and then checks every
@@ -386,6 +398,51 @@ dispatch_random           150 media commands of 4 to 128 KiB, aligned and with P
                           command channel, H2M (between packets) and dones for up to 2,500
                           cycles at random, releases dones back to back, and fails a few
                           commands, some with an early Write done.
+========================  ================================================================
+
+Media interface tests
+---------------------
+
+These tests cover the chunk rule on 4 KiB units and the H2M credits. Any test
+takes ``+CREDIT_MAX`` (credits outstanding at most, 32 by default) and
+``+CREDIT_PCT`` (percent of cycles a credit is granted while below that, 50 by
+default). The rows ``random_rw_credit1`` (one credit, 20%), ``dispatch_random_credits``
+(three, 5%) and ``lba512_offsets_credits`` (two, 10%) run with scarce credits.
+
+========================  ================================================================
+test                      stimulus and checks
+========================  ================================================================
+lba512_offsets            For each LBADS in ``+LBADS_ORDER`` (9, 12, 10 in ``_s1``; 9, 11,
+                          12 in ``_s2``), Writes at every block offset within a unit, of
+                          one block, the rest of the unit, two random lengths and 128 KiB
+                          (with 128 KiB less a few blocks at offset 0), half of them with a
+                          PRP1 offset, and lists at random offsets. Each range is read back
+                          into other buffers at other offsets and must equal the Write's
+                          data. The FTL model checks every chunk's index, length and bytes.
+                          At least two commands of 33 chunks must complete for each LBADS
+                          below 12, and short first and last chunks must be seen in both
+                          directions. LBADS is changed through firmware with nothing
+                          outstanding.
+write_slots               No credit from reset. Twelve 64 KiB Writes with lists are
+                          submitted on two SQs, then 16 Reads of 64 and 128 KiB. Every Read
+                          must complete within 200,000 cycles while no Write moves data,
+                          and list reads must be seen. Credits then resume, every Write
+                          completes, and 60 random commands of up to 128 KiB follow.
+credit_reset              Credits stopped. Five credits are granted, CC.EN is cleared, two
+                          more are granted during the abort and one, with ``tready`` high,
+                          in the cycle after the FTL model sees the request fall. After the
+                          enable, 8 KiB Writes must send exactly as many packets as the FTL
+                          model counts credits (8), and then stop. Six credits are granted
+                          and ``rst`` is pulsed with a credit, ``tready``, an M2H beat and a
+                          done offered for the first cycle after it. The credit must be
+                          counted in that cycle, the beat and done taken within 300
+                          cycles, and Writes then send exactly one packet. No FTL_PROTOCOL
+                          event may follow, and traffic ends the test.
+perf_pcie_wr              The host of ``perf_pcie``, 8 SQs on 4 CQs, up to 128 outstanding,
+                          credits every cycle. With ``+WRITE_KIB=4``, 20,000 Writes of 4
+                          KiB must take at most 200 cycles per completion. With
+                          ``+WRITE_KIB=128``, 600 Writes of 128 KiB print the H2M stream
+                          rate in bytes per cycle and GB/s. Both check the packet count.
 ========================  ================================================================
 
 Interrupt, reset and mode tests
@@ -434,7 +491,8 @@ ctrl_reset_full           128 busy tags (BUSY_TAGS) and packets open on both str
 rst_mid_traffic           The reset input with packets open and every model reset with it.
                           No valid or ready output is high from the second reset cycle on.
                           In the first cycle after reset a BAR0 read, a firmware read, an
-                          M2H beat of tag 5 and a done of tag 9 are offered, and each must
+                          M2H beat of tag 5, a done of tag 9 and an H2M credit are offered
+                          (with ``tready`` high), and the beat and the done must
                           be taken and logged (see the decisions above). BAR0 and firmware registers read their reset
                           values and all 33 vectors read masked; a second reset from idle,
                           then traffic.
@@ -481,7 +539,9 @@ throughput                    200 cycles per completion    perf, 20,000 Reads of
                                                            host read and B latency up to
                                                            20 cycles, data compared on
                                                            every 16th Read; perf_pcie, the
-                                                           same behind a PCIe-like host
+                                                           same behind a PCIe-like host;
+                                                           perf_pcie_wr, 20,000 Writes of
+                                                           4 KiB behind that host
 ============================  ===========================  ==============================
 
 Cover points
@@ -503,7 +563,16 @@ prp_list_chained              a list page ends in a pointer
 prp_list_last_slot_is_data    the last slot of a list page holds data
 length_128k                   a 128 KiB command
 reject_status_*               a check-table rejection of that status
-h2m_discard_flag              an H2M chunk with ``tuser[5]``
+h2m_discard_flag              an H2M chunk with ``tuser[6]``
+chunk_unit_offset             a media command whose SLBA is not on a unit boundary
+chunks_33                     a media command of 33 chunks
+h2m_short_first_chunk         an H2M chunk 0 that starts inside its unit
+h2m_short_last_chunk          a last H2M chunk shorter than 4 KiB
+m2h_short_first_chunk         an M2H chunk 0 that starts inside its unit
+m2h_short_last_chunk          a last M2H chunk shorter than 4 KiB
+h2m_last_credit_used          an H2M packet uses the last credit outstanding
+h2m_packet_during_abort       an H2M packet arrives during the abort
+h2m_gap_capped                the FTL model raises ``tready`` at its 16-cycle limit
 ftl_early_write_done          an early Write done with an error
 ftl_packet_length_fault       a Read packet one beat short or long
 m2h_tags_interleaved          M2H packets of several tags pending at once

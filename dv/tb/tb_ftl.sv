@@ -17,13 +17,14 @@ module tb_ftl (
     output logic         h2m_tready,
     input  logic [255:0] h2m_tdata,
     input  logic [6:0]   h2m_tid,
-    input  logic [5:0]   h2m_tuser,
+    input  logic [6:0]   h2m_tuser,
     input  logic         h2m_tlast,
+    output logic         h2m_credit,
     output logic         m2h_tvalid,
     input  logic         m2h_tready,
     output logic [255:0] m2h_tdata,
     output logic [6:0]   m2h_tid,
-    output logic [4:0]   m2h_tuser,
+    output logic [5:0]   m2h_tuser,
     output logic         m2h_tlast,
     output logic         done_valid,
     input  logic         done_ready,
@@ -63,6 +64,8 @@ module tb_ftl (
   byte unsigned h2m_buf[4096];
 
   bit aborting;
+  // every tag was dropped in this abort, so a command still taken is dropped at once
+  bit abort_dropped;
   bit cmd_waiting;
   longint unsigned cmd_first;
   longint unsigned abort_seen;
@@ -83,16 +86,27 @@ module tb_ftl (
   int hold_left[3];
   int stat_holds[3];
 
-  // Having shown tready with tvalid low, the FTL owes the next H2M packet whole, so H2M holds wait for a packet end
-  bit h2m_promised;
+  // Credits as the block counts them, granted and not yet used by a first beat
+  int credit_out;
+  int credit_out_max;
+  int stat_credits;
+  bit credit_stopped;
+  bit credit_now;
+  // credits a test asks for, granted one a cycle even while credits are stopped
+  int credit_grant_req;
+  // grant one credit and show tready when the abort ends, in the cycle the request is seen low
+  bit credit_at_abort_end;
+  int stat_abort_credits;
+  longint unsigned abort_end_credit_cycle;
+  // no credit outstanding and none granted while credits are stopped, so no Write chunk can start
   bit h2m_held;
-  int h2m_hold_due;
   int h2m_low_run;
   int m2h_low_run;
 
-  // Write whose done is held, and whether a packet owed before the hold may still come first
+  // Write whose done is held, and how many other new Writes may still start before it
   int held_tag;
   int held_spare;
+  longint unsigned held_since;
   int stat_held_dones;
 
   // A fenced tag's media command is not taken, so an injected fault keeps its tag away from the FTL
@@ -127,6 +141,8 @@ module tb_ftl (
   int stat_fault_dones;
 
   // Transfers offered from reset on, off by default
+  bit inject_credit;
+  longint unsigned inject_credit_cycle;
   bit inject_m2h;
   int inject_m2h_tag;
   bit inject_done;
@@ -134,30 +150,24 @@ module tb_ftl (
   longint unsigned inject_m2h_taken;
   longint unsigned inject_done_taken;
 
-  function automatic int chunk_bytes(tb_cmd c, int k);
-    int b;
-    b = c.len - k * 4096;
-    return (b > 4096) ? 4096 : b;
-  endfunction
-
-  function automatic int nchunks(tb_cmd c);
-    return (c.len + 4095) / 4096;
-  endfunction
-
   function automatic bit chunk_has_rd_err(tb_cmd c, int k);
     int first;
     int last;
-    first = (c.off + k * 4096) >> 12;
-    last = (c.off + k * 4096 + chunk_bytes(c, k) - 1) >> 12;
+    first = (c.off + chunk_first(c, k)) >> 12;
+    last = (c.off + chunk_end(c, k) - 1) >> 12;
     for (int p = first; p <= last; p++) if (rd_err_page.exists(c.pages[p] >> 12)) return 1;
     // Step through every host beat the chunk touches
     if (rd_err_beat.size() > 0) begin
-      int o;
-      for (o = k * 4096; o < k * 4096 + chunk_bytes(c, k); o += 32)
+      for (int o = chunk_first(c, k); o < chunk_end(c, k); o += 32)
         if (rd_err_beat.exists(cmd_addr(c, o) & ~64'h1F)) return 1;
-      if (rd_err_beat.exists(cmd_addr(c, k * 4096 + chunk_bytes(c, k) - 1) & ~64'h1F)) return 1;
+      if (rd_err_beat.exists(cmd_addr(c, chunk_end(c, k) - 1) & ~64'h1F)) return 1;
     end
     return 0;
+  endfunction
+
+  // Media byte address of a command byte
+  function automatic longint unsigned media_addr(tb_cmd c, int o);
+    return (c.slba << c.lbads) + o;
   endfunction
 
   function automatic void push_done(int tag, bit [14:0] status);
@@ -211,13 +221,13 @@ module tb_ftl (
     tb_cmd c;
     if (!done_valid || cur_done.fault) return 0;
     c = tag_cmd[cur_done.tag];
-    return c != null && c.opcode == 1 && c.next_chunk < nchunks(c);
+    return c != null && c.opcode == 1 && c.next_chunk < cmd_chunks(c);
   endfunction
 
   function automatic bit [255:0] media_beat(tb_cmd c, int chunk, int beat);
     bit [255:0] v;
     longint unsigned base;
-    base = c.slba * blk_bytes() + chunk * 4096 + beat * 32;
+    base = media_addr(c, chunk_first(c, chunk) + beat * 32);
     for (int i = 0; i < 32; i++) v[8*i +: 8] = media_rd8(c.nsid, base + i);
     return v;
   endfunction
@@ -231,18 +241,20 @@ module tb_ftl (
       m2h_fault = 0;
       fault_pkt_active = 0;
       h2m_active = 0;
-      h2m_promised = 0;
       h2m_held = 0;
-      h2m_hold_due = 0;
       h2m_low_run = 0;
+      credit_out = 0;
       m2h_low_run = 0;
       held_tag = -1;
       aborting = 0;
+      abort_dropped = 0;
       cmd_waiting = 0;
       for (int k = 0; k < 3; k++) hold_left[k] = 0;
       cmd_ready_q <= 1'b0;
       fence_q <= '0;
-      h2m_tready <= 1'b0;
+      // grant a credit and show tready in the first cycle after reset when asked
+      h2m_credit <= inject_credit;
+      h2m_tready <= inject_credit;
       m2h_tvalid <= 1'b0;
       m2h_tlast <= 1'b0;
       m2h_tid <= '0;
@@ -279,24 +291,31 @@ module tb_ftl (
         inject_done = 0;
         inject_done_taken = cycle;
       end
+      if (inject_credit && h2m_credit) begin
+        inject_credit = 0;
+        inject_credit_cycle = cycle;
+      end
 
-      // start and count down random holds, keeping an H2M hold for the next packet boundary
+      // count the credit the block sees in this cycle
+      if (h2m_credit) begin
+        credit_out++;
+        stat_credits++;
+        if (credit_out > credit_out_max) credit_out_max = credit_out;
+        check(credit_out <= H2M_CREDITS, $sformatf("FTL model: %0d H2M credits outstanding", credit_out));
+      end
+
+      // start and count down random holds; an H2M hold stops the credits
       for (int k = 0; k < 3; k++) begin
         if (hold_left[k] > 0) begin
           hold_left[k]--;
         end else if (ftl_hold_rate[k] > 0 && $urandom_range(999) < ftl_hold_rate[k]) begin
-          if (k != 1) begin
-            hold_left[k] = $urandom_range(ftl_hold_len[k], 1);
-            stat_holds[k]++;
-          end else if (h2m_hold_due == 0) begin
-            h2m_hold_due = $urandom_range(ftl_hold_len[k], 1);
-          end
+          hold_left[k] = $urandom_range(ftl_hold_len[k], 1);
+          stat_holds[k]++;
         end
       end
 
-      // note what the FTL has shown on both streams
-      if (h2m_tready && !h2m_tvalid && !h2m_active) h2m_promised = 1;
-      if (h2m_tready) h2m_low_run = 0;
+      // note how long each stream has waited
+      if (h2m_tready || !h2m_tvalid) h2m_low_run = 0;
       else h2m_low_run++;
       if (m2h_tvalid) m2h_low_run = 0;
       else m2h_low_run++;
@@ -315,10 +334,16 @@ module tb_ftl (
         end
         check(!(aborting && cmd_first > abort_seen), "media command offered after the abort request");
         c = ref_media_cmd(cmd_tag, cmd_opcode, cmd_nsid, cmd_slba, cmd_cdw12, cmd_cdw13, cmd_cdw14, cmd_cdw15, cmd_len);
-        if (c != null) begin
+        if (c != null && abort_dropped) begin
+          tag_busy[cmd_tag] = 0;
+          tag_cmd[cmd_tag] = null;
+          live[cmd_tag] = 0;
+          at_ftl--;
+          cover_hit("abort_cmd_after_drop");
+        end else if (c != null) begin
           failed_wr[cmd_tag] = 0;
           if (cmd_opcode == 8'h02) begin
-            for (int k = 0; k < nchunks(c); k++) rd_chunks[cmd_tag].push_back(k);
+            for (int k = 0; k < cmd_chunks(c); k++) rd_chunks[cmd_tag].push_back(k);
             rd_chunks[cmd_tag].shuffle();
             rd_tags.push_back(cmd_tag);
           end else if (cmd_opcode == 8'h01) begin
@@ -348,7 +373,7 @@ module tb_ftl (
           if (fault_pkt_at_ftl) begin
             tb_cmd c;
             c = tag_cmd[m2h_tag];
-            if (c != null && (c.opcode != 2 || m2h_chunk >= nchunks(c))) c.data_err = 1;
+            if (c != null && (c.opcode != 2 || m2h_chunk >= cmd_chunks(c))) c.data_err = 1;
             else fail($sformatf("FTL model: fault packet on tag %0d chunk %0d names a valid Read chunk", m2h_tag, m2h_chunk));
           end
         end
@@ -389,7 +414,7 @@ module tb_ftl (
           m2h_chunk = rd_chunks[m2h_tag].pop_front();
           if (rd_chunks[m2h_tag].size() == 0) rd_tags.delete(i);
           c = tag_cmd[m2h_tag];
-          m2h_beats = chunk_bytes(c, m2h_chunk) / 32;
+          m2h_beats = chunk_len(c, m2h_chunk) / 32;
           m2h_send_beats = m2h_beats;
           if ($urandom_range(99) < ftl_proto_err_pct) begin
             if (m2h_beats > 1 && $urandom_range(1)) m2h_send_beats = m2h_beats - 1;
@@ -398,6 +423,8 @@ module tb_ftl (
             cover_hit("ftl_packet_length_fault");
           end
           if (rd_tags.size() > 1) cover_hit("m2h_tags_interleaved");
+          if (m2h_chunk == 0 && c.uoff != 0) cover_hit("m2h_short_first_chunk");
+          if (m2h_chunk > 0 && m2h_chunk == cmd_chunks(c) - 1 && m2h_beats < 128) cover_hit("m2h_short_last_chunk");
           m2h_beat = 0;
           m2h_active = 1;
         end
@@ -414,7 +441,7 @@ module tb_ftl (
           end
           m2h_tvalid <= 1'b1;
           m2h_tid <= m2h_tag[6:0];
-          m2h_tuser <= m2h_chunk[4:0];
+          m2h_tuser <= m2h_chunk[5:0];
           m2h_tlast <= (m2h_beat == m2h_send_beats - 1);
           if (m2h_fault) m2h_tdata <= {8{32'hDEAD_0000 | (m2h_tag << 8) | m2h_beat[7:0]}};
           else m2h_tdata <= media_beat(tag_cmd[m2h_tag], m2h_chunk, m2h_beat);
@@ -423,14 +450,17 @@ module tb_ftl (
         end
       end
 
-      // watch a Write whose done is held. A show of tready up to this cycle may already have started another chunk.
+      // watch a Write whose done is held
       if (!aborting && write_done_offered() && !done_ready) begin
         if (held_tag != cur_done.tag) begin
           held_tag = cur_done.tag;
           // H2M may already have chosen three more Writes when the done was held: one
           // started, one planned and one being walked
           held_spare = 3;
+          held_since = cycle;
           stat_held_dones++;
+          if (verbose > 0) $display("[%0d] FTL model: done of Write tag %0d held with chunk %0d next", cycle, held_tag,
+                                    tag_cmd[held_tag].next_chunk);
         end
       end else begin
         held_tag = -1;
@@ -442,30 +472,43 @@ module tb_ftl (
         if (!h2m_active) begin
           h2m_active = 1;
           h2m_tag = h2m_tid;
-          h2m_chunk = h2m_tuser[4:0];
+          h2m_chunk = h2m_tuser[5:0];
           h2m_beat = 0;
           h2m_mismatch = 0;
           h2m_start = cycle;
+
+          // use the credit of this packet
+          check(credit_out > 0, $sformatf("H2M packet of tag %0d chunk %0d arrived with no credit outstanding", h2m_tid, h2m_chunk));
+          if (credit_out > 0) credit_out--;
+          if (credit_out == 0) cover_hit("h2m_last_credit_used");
+
+          if (verbose > 0) $display("[%0d] FTL model: H2M tag %0d chunk %0d starts, reads from %0d, held Write %0d, %0d others may start first",
+                                    cycle, h2m_tid, h2m_tuser[5:0], (tag_cmd[h2m_tid] != null) ? tag_cmd[h2m_tid].h2m_start_cycle : 0,
+                                    held_tag, held_spare);
           // the Write in progress is finished first, then the held Write is the next one started
           if (held_tag >= 0) begin
             if (h2m_tid == held_tag) cover_hit("h2m_held_write_next");
             else if (tag_cmd[h2m_tid] != null && tag_cmd[h2m_tid].opcode == 1 && tag_cmd[h2m_tid].next_chunk != 0)
               cover_hit("h2m_write_in_progress_before_held_write");
+            else if (tag_cmd[h2m_tid] != null && tag_cmd[h2m_tid].h2m_start_cycle != 0 &&
+                     tag_cmd[h2m_tid].h2m_start_cycle < held_since)
+              cover_hit("h2m_started_before_hold");
             else if (held_spare > 0) begin
               cover_hit("h2m_owed_packet_before_held_write");
               held_spare--;
             end else fail($sformatf("Write tag %0d started while the done of Write tag %0d was held, that Write must be started next",
                                     h2m_tid, held_tag));
           end
-          if (aborting) check(cycle <= abort_seen + 2, "H2M packet started after the abort request");
+          if (aborting) cover_hit("h2m_packet_during_abort");
           c = tag_cmd[h2m_tag];
           if (c == null || c.opcode != 1) begin
-            if (!aborting) fail($sformatf("H2M packet for tag %0d, no Write outstanding on it", h2m_tid));
+            if (!aborting && !cc_en_cleared) fail($sformatf("H2M packet for tag %0d, no Write outstanding on it", h2m_tid));
           end else begin
             check(h2m_chunk == c.next_chunk, $sformatf("H2M tag %0d chunk %0d, expected chunk %0d in order", h2m_tid, h2m_chunk, c.next_chunk));
+            check(h2m_chunk < cmd_chunks(c), $sformatf("H2M tag %0d chunk %0d, the Write has %0d chunks", h2m_tid, h2m_chunk, cmd_chunks(c)));
           end
         end
-        check(h2m_tid == h2m_tag && h2m_tuser[4:0] == h2m_chunk, "H2M tid or tuser changed inside a packet");
+        check(h2m_tid == h2m_tag && h2m_tuser[5:0] == h2m_chunk, "H2M tid or tuser changed inside a packet");
         c = tag_cmd[h2m_tag];
         if (c != null && c.opcode == 1) begin
           if (c.state == 2 || c.state == 3)
@@ -474,8 +517,8 @@ module tb_ftl (
           c.h2m_beats++;
           for (int i = 0; i < 32; i++) begin
             int o;
-            o = h2m_chunk * 4096 + h2m_beat * 32 + i;
-            if (o < c.len) begin
+            o = chunk_first(c, h2m_chunk) + h2m_beat * 32 + i;
+            if (h2m_chunk < cmd_chunks(c) && o < chunk_end(c, h2m_chunk)) begin
               h2m_buf[h2m_beat * 32 + i] = h2m_tdata[8*i +: 8];
               if (h2m_tdata[8*i +: 8] != mem_rd8(cmd_addr(c, o))) h2m_mismatch++;
             end
@@ -484,54 +527,56 @@ module tb_ftl (
         h2m_beat++;
         if (h2m_tlast) begin
           h2m_active = 0;
-          h2m_promised = 0;
           stat_h2m_pkts++;
-          if (h2m_tuser[5]) begin
+          if (h2m_tuser[6]) begin
             stat_flagged++;
             cover_hit("h2m_discard_flag");
           end
           if (c != null && c.opcode == 1) begin
             int nb;
-            nb = chunk_bytes(c, h2m_chunk) / 32;
+            nb = chunk_len(c, h2m_chunk) / 32;
             check(h2m_beat == nb, $sformatf("H2M tag %0d chunk %0d has %0d beats, expected %0d", h2m_tag, h2m_chunk, h2m_beat, nb));
+            if (chunk_first(c, h2m_chunk) == 0 && c.uoff != 0) cover_hit("h2m_short_first_chunk");
+            if (h2m_chunk == cmd_chunks(c) - 1 && nb * 32 < 4096 && h2m_chunk > 0) cover_hit("h2m_short_last_chunk");
             if (!aborting) begin
-              check(h2m_tuser[5] == chunk_has_rd_err(c, h2m_chunk),
-                    $sformatf("H2M tag %0d chunk %0d discard flag %0d, host read error %0d", h2m_tag, h2m_chunk, h2m_tuser[5], chunk_has_rd_err(c, h2m_chunk)));
+              check(h2m_tuser[6] == chunk_has_rd_err(c, h2m_chunk),
+                    $sformatf("H2M tag %0d chunk %0d discard flag %0d, host read error %0d", h2m_tag, h2m_chunk, h2m_tuser[6],
+                              chunk_has_rd_err(c, h2m_chunk)));
             end
-            if (!h2m_tuser[5]) begin
+            if (!h2m_tuser[6]) begin
               check(h2m_mismatch == 0, $sformatf("H2M tag %0d chunk %0d: %0d bytes differ from the host buffer", h2m_tag, h2m_chunk, h2m_mismatch));
               if (!failed_wr[h2m_tag] && !aborting) begin
-                for (int k = 0; k < nb * 32; k++) media_wr8(c.nsid, c.slba * blk_bytes() + h2m_chunk * 4096 + k, h2m_buf[k]);
+                for (int k = 0; k < nb * 32; k++) media_wr8(c.nsid, media_addr(c, chunk_first(c, h2m_chunk) + k), h2m_buf[k]);
               end
             end
             c.next_chunk = h2m_chunk + 1;
-            if (c.next_chunk == nchunks(c) && !failed_wr[h2m_tag] && !aborting) begin
+            if (c.next_chunk == cmd_chunks(c) && !failed_wr[h2m_tag] && !aborting) begin
               push_done(h2m_tag, ($urandom_range(99) < ftl_err_pct) ? ST_WRITE_FAULT : ST_OK);
             end
           end
         end
       end
-      // hold H2M only between packets, and keep tready low for at most 16 cycles at a time while a packet is owed
-      if (h2m_promised || h2m_active) begin
-        hold_left[1] = 0;
-        h2m_held = 0;
-        if ($urandom_range(99) < bp_h2m) begin
-          h2m_tready <= 1'b1;
-        end else if (h2m_low_run >= STREAM_GAP_MAX) begin
-          h2m_tready <= 1'b1;
-          cover_hit("h2m_gap_capped");
-        end else begin
-          h2m_tready <= 1'b0;
-        end
+      // take every offered beat within 16 cycles, inside and between packets
+      if ($urandom_range(99) < bp_h2m) begin
+        h2m_tready <= 1'b1;
+      end else if (h2m_low_run >= STREAM_GAP_MAX) begin
+        h2m_tready <= 1'b1;
+        cover_hit("h2m_gap_capped");
       end else begin
-        if (h2m_hold_due > 0) begin
-          hold_left[1] = h2m_hold_due;
-          h2m_hold_due = 0;
-          stat_holds[1]++;
-        end
-        h2m_held = !aborting && !write_done_offered() && (ftl_h2m_hold || hold_left[1] > 0 || ftl_freeze);
-        h2m_tready <= ($urandom_range(99) < bp_h2m) && !h2m_held;
+        h2m_tready <= 1'b0;
       end
+
+      // grant credits up to the limit. A Write whose done waits still gets credits, so that the rest of it can be sent.
+      credit_stopped = ftl_credit_stop || ((ftl_h2m_hold || ftl_freeze || hold_left[1] > 0) && !write_done_offered());
+      credit_now = 0;
+      if (credit_grant_req > 0 && credit_out < H2M_CREDITS) begin
+        credit_now = 1;
+        credit_grant_req--;
+      end else if (!credit_stopped && credit_out < ftl_credit_max && $urandom_range(99) < ftl_credit_pct) begin
+        credit_now = 1;
+      end
+      h2m_credit <= credit_now;
+      h2m_held = credit_stopped && credit_out == 0 && !h2m_active;
 
       // give dones in random order
       begin
@@ -569,7 +614,7 @@ module tb_ftl (
                 fault_pkt_tag = cur_done.tag;
                 fault_pkt_chunk = 0;
                 fault_pkt_beats = (tag_cmd[cur_done.tag] != null && tag_cmd[cur_done.tag].len > 0) ?
-                                  chunk_bytes(tag_cmd[cur_done.tag], 0) / 32 : 8;
+                                  chunk_len(tag_cmd[cur_done.tag], 0) / 32 : 8;
                 fault_pkt_live = 0;
               end
               fault_after_done = 0;
@@ -630,16 +675,28 @@ module tb_ftl (
         if (!m2h_active && !m2h_tvalid && !h2m_active && !done_valid) begin
           if (rd_tags.size() > 0 || done_q.size() > 0) cover_hit("abort_with_work_pending");
           drop_all();
+          abort_dropped = 1;
           abort_ack <= 1'b1;
         end
       end
       if (aborting && !abort_req && abort_ack) begin
         abort_ack <= 1'b0;
         aborting = 0;
+        abort_dropped = 0;
+        // a credit already going out in this cycle moves the extra one to the next
+        if (credit_at_abort_end && credit_out < H2M_CREDITS) begin
+          if (credit_now) credit_grant_req++;
+          h2m_credit <= 1'b1;
+          h2m_tready <= 1'b1;
+          credit_at_abort_end = 0;
+          stat_abort_credits++;
+          abort_end_credit_cycle = cycle;
+        end
       end
       if (aborting && !abort_req && !abort_ack) begin
         check(0, "media_abort_req fell before the acknowledge");
         aborting = 0;
+        abort_dropped = 0;
       end
     end
   end

@@ -21,8 +21,9 @@ module tb_h2m_mon (
     input logic         h2m_tready,
     input logic [255:0] h2m_tdata,
     input logic [6:0]   h2m_tid,
-    input logic [5:0]   h2m_tuser,
+    input logic [6:0]   h2m_tuser,
     input logic         h2m_tlast,
+    input logic         h2m_credit,
     input logic [13:0]  bar0_awaddr,
     input logic         bar0_awvalid,
     input logic         bar0_awready,
@@ -50,14 +51,11 @@ module tb_h2m_mon (
 
   int tag_serial[128];
 
-  // Chunk starts on ID 2: the highest chunk started per Write, the chunk started and not yet sent, and
-  // whether the FTL has shown tready high with tvalid low since the last packet ended
+  // Chunk starts on ID 2, the highest chunk started per Write, and the credits granted since rst
   int started_chunk[int];
-  bit open_valid;
-  int open_serial;
-  int open_chunk;
-  bit shown;
   int n_chunk_starts;
+  longint unsigned n_credits;
+  longint unsigned n_starts_since_rst;
 
   // Packet in progress
   bit active;
@@ -95,8 +93,8 @@ module tb_h2m_mon (
     read_q.delete();
     for (int t = 0; t < 128; t++) tag_serial[t] = -1;
     started_chunk.delete();
-    open_valid = 0;
-    shown = 0;
+    n_credits = 0;
+    n_starts_since_rst = 0;
     active = 0;
     bar0_aw_seen = 0;
     bar0_w_seen = 0;
@@ -105,21 +103,18 @@ module tb_h2m_mon (
     cc_en_cleared = 0;
   endfunction
 
-  // Check a chunk start against the FTL's tready and the chunk still open
+  // Check a chunk start against the credits granted before this cycle. A start is seen at its first beat of its
+  // own, which can be a read after its first, so the count of starts can lag but never lead.
   function automatic void chunk_start(int serial, int chunk);
     tb_cmd c;
-    string name;
     c = cmds[serial];
-    name = $sformatf("H2M host reads of SQ%0d CID %0d chunk %0d", c.sqid, c.cid, chunk);
     n_chunk_starts++;
-    check(shown, $sformatf("%s started with no tready high while tvalid low since the last packet ended", name));
-    if (open_valid && cmds.exists(open_serial))
-      fail($sformatf("%s started while chunk %0d of SQ%0d CID %0d is started and not sent", name, open_chunk,
-                     cmds[open_serial].sqid, cmds[open_serial].cid));
+    n_starts_since_rst++;
+    check(n_starts_since_rst <= n_credits,
+          $sformatf("H2M host reads of SQ%0d CID %0d chunk %0d started with %0d chunks started and %0d credits granted since rst",
+                    c.sqid, c.cid, chunk, n_starts_since_rst, n_credits));
     started_chunk[serial] = chunk;
-    open_valid = 1;
-    open_serial = serial;
-    open_chunk = chunk;
+    if (c.h2m_start_cycle == 0) c.h2m_start_cycle = cycle;
   endfunction
 
   // Find chunk starts. A beat holding bytes of two chunks names neither, so a chunk starts at its first beat of its own.
@@ -138,8 +133,9 @@ module tb_h2m_mon (
       hi = lo + 31;
       if (lo < 0) lo = 0;
       if (hi > c.len - 1) hi = c.len - 1;
-      if (lo <= hi && lo / 4096 == hi / 4096 && (!started_chunk.exists(serial) || lo / 4096 > started_chunk[serial]))
-        chunk_start(serial, lo / 4096);
+      if (lo <= hi && chunk_of_byte(c, lo) == chunk_of_byte(c, hi) &&
+          (!started_chunk.exists(serial) || chunk_of_byte(c, lo) > started_chunk[serial]))
+        chunk_start(serial, chunk_of_byte(c, lo));
     end
   endfunction
 
@@ -181,8 +177,8 @@ module tb_h2m_mon (
       longint unsigned a;
       longint unsigned beat_addr;
       byte unsigned b;
-      o = pkt_chunk * 4096 + pkt_beat * 32 + i;
-      if (o >= c.len) continue;
+      o = chunk_first(c, pkt_chunk) + pkt_beat * 32 + i;
+      if (pkt_chunk >= cmd_chunks(c) || o >= chunk_end(c, pkt_chunk)) continue;
       a = cmd_addr(c, o);
       beat_addr = {a[63:5], 5'd0};
       b = data[8*i +: 8];
@@ -211,7 +207,7 @@ module tb_h2m_mon (
     check(pkt_orphan == 0, $sformatf("%s: %0d beats name no Write the host has outstanding", name, pkt_orphan));
     check(pkt_filler_early == 0,
           $sformatf("%s: %0d bytes sent with no host read issued, outside a controller reset", name, pkt_filler_early));
-    check(pkt_filler == 0 || flag, $sformatf("%s: %0d filler bytes but tuser[5] clear", name, pkt_filler));
+    check(pkt_filler == 0 || flag, $sformatf("%s: %0d filler bytes but tuser[6] clear", name, pkt_filler));
     check(pkt_bad_filler == 0, $sformatf("%s: %0d of %0d bytes with no host read issued are not zero", name, pkt_bad_filler, pkt_filler));
     // a chunk flagged only for a read error carries no byte rule besides the flag
     if (pkt_error == 0 || pkt_filler > 0)
@@ -227,12 +223,10 @@ module tb_h2m_mon (
       // media commands name the command behind each tag
       if (cmd_valid && cmd_ready) tag_serial[cmd_tag] = (cmd_opcode == 8'h01) ? int'(cmd_cdw14) : -1;
 
-      // a read may start in the same cycle as the show of tready
-      if (h2m_tready && !h2m_tvalid && !active) shown = 1;
-
-      // data reads and their responses
+      // data reads and their responses; a start may use only credits granted before this cycle
       if (axi_arvalid && axi_arready && axi_arid == 2'd2) read_issued(axi_araddr, axi_arlen);
       if (axi_rvalid && axi_rready && axi_rid == 2'd2) read_beat(axi_rresp, axi_rlast);
+      if (h2m_credit) n_credits++;
 
       // CC.EN writes bound the controller reset
       if (bar0_awvalid && bar0_awready) begin
@@ -249,11 +243,7 @@ module tb_h2m_mon (
         bar0_w_seen = 0;
         if (bar0_addr == REG_CC[13:0] && bar0_strb == 4'hF) begin
           if (cc_en && !bar0_data[0]) in_reset = 1;
-          // a chunk left open by the controller reset is gone
-          if (!cc_en && bar0_data[0]) begin
-            in_reset = 0;
-            open_valid = 0;
-          end
+          if (!cc_en && bar0_data[0]) in_reset = 0;
           cc_en = bar0_data[0];
           cc_en_cleared = in_reset;
         end
@@ -264,7 +254,7 @@ module tb_h2m_mon (
         if (!active) begin
           active = 1;
           pkt_tag = h2m_tid;
-          pkt_chunk = h2m_tuser[4:0];
+          pkt_chunk = h2m_tuser[5:0];
           pkt_beat = 0;
           pkt_serial = tag_serial[h2m_tid];
           pkt_host = 0;
@@ -278,18 +268,16 @@ module tb_h2m_mon (
         check_beat(h2m_tdata);
         pkt_beat++;
         if (h2m_tlast) begin
-          packet_end(h2m_tuser[5]);
+          packet_end(h2m_tuser[6]);
           active = 0;
-          shown = 0;
-          if (open_valid && open_serial == pkt_serial && open_chunk <= pkt_chunk) open_valid = 0;
         end
       end
     end
   end
 
   function automatic void final_report();
-    $display("H2M monitor: %0d packets, %0d flagged, %0d with filler; %0d host bytes, %0d filler bytes, %0d bytes of failed reads; %0d chunk starts",
-             n_packets, n_flagged, n_filler_packets, n_host_bytes, n_filler_bytes, n_error_bytes, n_chunk_starts);
+    $display("H2M monitor: %0d packets, %0d flagged, %0d with filler; %0d host bytes, %0d filler bytes, %0d bytes of failed reads; %0d chunk starts, %0d credits since rst",
+             n_packets, n_flagged, n_filler_packets, n_host_bytes, n_filler_bytes, n_error_bytes, n_chunk_starts, n_credits);
     if (require_filler) check(n_filler_bytes > 0, "no H2M chunk was finished with filler in this test");
   endfunction
 

@@ -251,7 +251,7 @@
     else exp = c.fw_status;
     if (c.media && !c.pre_fail) begin
       check(c.ftl_done, $sformatf("SQ%0d CID %0d completed before the FTL gave done", c.sqid, c.cid));
-      if (c.opcode == 1) check(c.next_chunk == (c.len + 4095) / 4096,
+      if (c.opcode == 1) check(c.next_chunk == cmd_chunks(c),
                                $sformatf("Write SQ%0d CID %0d completed after %0d chunks", c.sqid, c.cid, c.next_chunk));
     end
     if (!c.status_any)
@@ -274,6 +274,10 @@
         if (mem_rd8(cmd_addr(c, o)) != media_rd8(c.nsid, c.slba * blk_bytes() + o)) bad++;
       end
       check(bad == 0, $sformatf("Read SQ%0d CID %0d: %0d of %0d host bytes differ from the media", c.sqid, c.cid, bad, c.len));
+    end
+    if (keep_seen_data && c.media && c.opcode != 0 && !c.pre_fail) begin
+      c.seen_data.delete();
+      for (int o = 0; o < c.len; o++) c.seen_data.push_back(mem_rd8(cmd_addr(c, o)));
     end
     if (c.check_identify && st == ST_OK) begin
       int bad;

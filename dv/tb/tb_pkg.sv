@@ -245,7 +245,12 @@ package tb_pkg;
   // random holds per 1,000 cycles and their longest length: command, H2M, done
   int ftl_hold_rate[3] = '{0, 0, 0};
   int ftl_hold_len[3] = '{0, 0, 0};
-  // Longest run of low cycles inside a stream packet: tready on H2M once owed, tvalid on M2H
+  // H2M credits: percent of cycles a credit is granted while fewer than ftl_credit_max are outstanding
+  int ftl_credit_pct = 50;
+  int ftl_credit_max = 32;
+  bit ftl_credit_stop = 0;
+  localparam int H2M_CREDITS = 32;
+  // Longest run of low cycles: tready on H2M with a beat offered, tvalid inside an M2H packet
   localparam int STREAM_GAP_MAX = 16;
   // CC.EN cleared by the host and not yet set again
   bit cc_en_cleared = 0;
@@ -253,6 +258,8 @@ package tb_pkg;
   bit lbads_change_ok = 0;
   // compare every Read data byte written to the host with the media
   bit mon_read_content = 0;
+  // keep the data of every Read and Write when its completion is consumed
+  bit keep_seen_data = 0;
   // firmware answers CTRL_RESET this many cycles late, probing its registers meanwhile
   int fw_reset_ack_delay = 0;
   longint unsigned fw_reset_ack_start;
@@ -323,6 +330,9 @@ package tb_pkg;
     longint unsigned slba;
     int len;
     int off;
+    // LBADS at submission and the byte offset of the first block in its 4 KiB unit
+    int lbads;
+    int uoff;
     longint unsigned pages[$];
     longint unsigned list_pages[$];
     int region;
@@ -346,6 +356,10 @@ package tb_pkg;
     bit ftl_fail_early;
     longint unsigned h2m_last_cycle;
     int h2m_beats;
+    // cycle of the first ID 2 read seen for one of its chunks, 0 before
+    longint unsigned h2m_start_cycle;
+    // data bytes in the host buffer when the completion was consumed, kept when a test asks
+    byte unsigned seen_data[$];
     // a second status the specification leaves open
     bit alt_ok;
     bit [14:0] alt_status;
@@ -416,6 +430,30 @@ package tb_pkg;
 
   function automatic int blk_bytes();
     return 1 << cfg_lbads;
+  endfunction
+
+  // Chunks on 4 KiB units: chunk k holds the command bytes that fall in unit u0 + k
+  function automatic int cmd_chunks(tb_cmd c);
+    if (c.len <= 0) return 0;
+    return ((c.uoff + c.len - 1) >> 12) + 1;
+  endfunction
+
+  function automatic int chunk_first(tb_cmd c, int k);
+    return (k == 0) ? 0 : (k << 12) - c.uoff;
+  endfunction
+
+  function automatic int chunk_end(tb_cmd c, int k);
+    int e;
+    e = ((k + 1) << 12) - c.uoff;
+    return (e > c.len) ? c.len : e;
+  endfunction
+
+  function automatic int chunk_len(tb_cmd c, int k);
+    return chunk_end(c, k) - chunk_first(c, k);
+  endfunction
+
+  function automatic int chunk_of_byte(tb_cmd c, int o);
+    return (o + c.uoff) >> 12;
   endfunction
 
   // Classify a queue-admin completion prediction
@@ -519,6 +557,8 @@ package tb_pkg;
     c.check_dw0 = 1;
     if (c.opcode == 'h00) c.len = 0;
     else c.len = (nlb + 1) << cfg_lbads;
+    c.lbads = cfg_lbads;
+    c.uoff = int'(c.slba & ((64'd1 << (12 - cfg_lbads)) - 1)) << cfg_lbads;
     if (fuse != 0 || psdt != 0) begin
       c.pre_fail = 1;
       c.pre_status = ST_BAD_FIELD;
@@ -576,6 +616,8 @@ package tb_pkg;
     if (c.pre_fail) cover_hit($sformatf("reject_status_%0h", c.pre_status));
     if (c.media && c.opcode != 'h00 && prp1[11:0] != 0) cover_hit("prp1_offset");
     if (c.media && c.len == 131072) cover_hit("length_128k");
+    if (c.media && c.opcode != 'h00 && c.uoff != 0) cover_hit("chunk_unit_offset");
+    if (c.media && c.opcode != 'h00 && cmd_chunks(c) == 33) cover_hit("chunks_33");
     // data error from injected host errors
     c.data_err = 0;
     if (c.media && c.opcode != 'h00) begin

@@ -1440,6 +1440,7 @@
         run_review_test(name, found);
         if (!found) run_modes_test(name, found);
         if (!found) run_dispatch_test(name, found);
+        if (!found) run_media_test(name, found);
         if (!found) fail($sformatf("unknown test %s", name));
       end
     endcase

@@ -536,14 +536,18 @@
   endtask
 
   // ---------------------------------------------------------------
-  // dispatch_h2m_blocked: Reads complete while H2M is held with Writes queued
+  // dispatch_h2m_blocked: fetch, list reads and Reads go on while Writes wait for credits
   // ---------------------------------------------------------------
   task automatic test_dispatch_h2m_blocked();
     /*verilator no_inline_task*/
     bit ok;
+    bit held;
     int done;
     int pkts;
     longint unsigned t0;
+    longint unsigned fetch0;
+    longint unsigned list0;
+    longint unsigned data0;
     start_models(16, 16, ok);
     if (!ok) return;
     create_pair(1, 64, 64, 1);
@@ -554,33 +558,35 @@
       tb_cmd writes[$];
       tb_cmd unsent[$];
       tb_cmd reads[$];
-      ftl_h2m_hold = 1;
+      ftl_credit_stop = 1;
 
-      // Writes that cannot send their data
+      // Writes of more chunks than the credits still held, so some wait
       for (int i = 0; i < 10; i++) begin
         tb_cmd c;
-        c = dispatch_io((round == 1 && i % 2) ? 2 : 1, 1, 4096 << $urandom_range(4), ($urandom_range(1)) ? 4 * $urandom_range(1023) : 0);
+        c = dispatch_io((round == 1 && i % 2) ? 2 : 1, 1, 4096 << $urandom_range(4, 2), ($urandom_range(1)) ? 4 * $urandom_range(1023) : 0);
         host_submit(c);
         writes.push_back(c);
       end
       ring_all_sq();
 
-      // the FTL still owes the packet it promised before the hold, so the hold starts at that packet's end
+      // the Writes spend the credits granted before the stop
       t0 = cycle;
-      while (!u_ftl.h2m_held && cycle < t0 + DISPATCH_REACH_LIMIT) begin
-        host_service();
-        wait_cycles(4);
-      end
-      check(u_ftl.h2m_held, $sformatf("round %0d: the FTL could not hold H2M within %0d cycles", round, DISPATCH_REACH_LIMIT));
+      media_wait_held(DISPATCH_REACH_LIMIT, held);
+      check(held, $sformatf("round %0d: the FTL model still holds %0d credits after %0d cycles", round, u_ftl.credit_out,
+                            DISPATCH_REACH_LIMIT));
       pkts = u_ftl.stat_h2m_pkts;
-      foreach (writes[i]) if (writes[i].next_chunk * 4096 < writes[i].len) unsent.push_back(writes[i]);
-      $display("[%0d] dispatch_h2m_blocked: round %0d, H2M held after %0d cycles, %0d of %0d Writes with data left", cycle, round,
+      foreach (writes[i]) if (writes[i].next_chunk < cmd_chunks(writes[i])) unsent.push_back(writes[i]);
+      $display("[%0d] dispatch_h2m_blocked: round %0d, credits spent after %0d cycles, %0d of %0d Writes with data left", cycle, round,
                cycle - t0, unsent.size(), writes.size());
+      check(unsent.size() > 0, $sformatf("round %0d: every Write sent its data with credits stopped", round));
       modes_settle(3000);
-      $display("[%0d] dispatch_h2m_blocked: round %0d, %0d of %0d Writes at the FTL with H2M held", cycle, round,
+      $display("[%0d] dispatch_h2m_blocked: round %0d, %0d of %0d Writes at the FTL with no credit", cycle, round,
                dispatch_count_seen(writes), writes.size());
 
-      // Reads behind them on the same SQ and on another
+      // Reads with and without lists behind them, on the same SQ and on another
+      fetch0 = media_ar_count[0];
+      list0 = media_ar_count[1];
+      data0 = media_ar_count[2];
       for (int i = 0; i < 18; i++) begin
         tb_cmd c;
         c = dispatch_io((i < 12) ? 1 : 2, 2, 4096 << $urandom_range(4), ($urandom_range(1)) ? 4 * $urandom_range(1023) : 0);
@@ -588,17 +594,22 @@
         reads.push_back(c);
       end
       dispatch_wait_done(reads, 60000, done);
-      check(done == reads.size(), $sformatf("round %0d: %0d of %0d Reads completed while H2M was held with Writes queued", round,
+      check(done == reads.size(), $sformatf("round %0d: %0d of %0d Reads completed while Writes waited for credits", round,
                                             done, reads.size()));
       foreach (reads[i])
         if (reads[i].state < 3)
           $display("  not completed: Read SQ%0d CID %0d of %0d bytes, at the FTL %0d", reads[i].sqid, reads[i].cid, reads[i].len,
                    reads[i].ftl_seen);
       check(u_ftl.h2m_held && u_ftl.stat_h2m_pkts == pkts && dispatch_count_done(unsent) == 0,
-            "a Write moved data while the FTL held H2M");
-      $display("[%0d] dispatch_h2m_blocked: round %0d, %0d of %0d Reads completed with H2M held", cycle, round, done, reads.size());
+            "a Write moved data while the FTL granted no credit");
+      check(media_ar_count[0] > fetch0 && media_ar_count[1] > list0,
+            $sformatf("round %0d: %0d fetch reads and %0d list reads while Writes waited, both expected", round,
+                      media_ar_count[0] - fetch0, media_ar_count[1] - list0));
+      check(media_ar_count[2] == data0, $sformatf("round %0d: %0d data reads of Writes with no credit", round, media_ar_count[2] - data0));
+      $display("[%0d] dispatch_h2m_blocked: round %0d, %0d of %0d Reads completed, %0d fetch and %0d list reads, no credit", cycle,
+               round, done, reads.size(), media_ar_count[0] - fetch0, media_ar_count[1] - list0);
 
-      ftl_h2m_hold = 0;
+      ftl_credit_stop = 0;
       host_wait_idle();
     end
   endtask
@@ -731,7 +742,7 @@
       host_service();
       wait_cycles(8);
       foreach (batch[i]) begin
-        if (batch[i].opcode == 1 && batch[i].ftl_seen && u_ftl.live[batch[i].tag] && batch[i].next_chunk * 4096 >= batch[i].len) begin
+        if (batch[i].opcode == 1 && batch[i].ftl_seen && u_ftl.live[batch[i].tag] && batch[i].next_chunk >= cmd_chunks(batch[i])) begin
           if (wr == null) wr = batch[i];
           else if (wr2 == null && batch[i] != wr) wr2 = batch[i];
         end
@@ -743,7 +754,7 @@
       // the Write's own done is offered inside the packet and must wait for its last beat
       u_ftl.fault_with_done_offered = 0;
       u_ftl.fault_pkt_with_done = 1;
-      dispatch_inject_packet(wr.tag, 0, ((wr.len > 4096) ? 4096 : wr.len) / 32, 1, "packet on a live Write's tag");
+      dispatch_inject_packet(wr.tag, 0, chunk_len(wr, 0) / 32, 1, "packet on a live Write's tag");
       u_ftl.fault_pkt_with_done = 0;
       check(u_ftl.fault_pkt_at_ftl && wr.data_err, "the packet on the live Write's tag was not taken while the Write was at the FTL");
       check(u_ftl.fault_with_done_offered != 0 && u_ftl.fault_with_done_offered < u_ftl.fault_pkt_end,
@@ -764,7 +775,7 @@
       u_ftl.fault_with_done_offered = 0;
       u_ftl.fault_first_offered = 1;
       u_ftl.fault_pkt_done_first = 1;
-      dispatch_inject_packet(wr2.tag, 0, ((wr2.len > 4096) ? 4096 : wr2.len) / 32, 1, "packet on a live Write's tag with its done");
+      dispatch_inject_packet(wr2.tag, 0, chunk_len(wr2, 0) / 32, 1, "packet on a live Write's tag with its done");
       u_ftl.fault_pkt_done_first = 0;
       check(u_ftl.fault_with_done_offered == u_ftl.fault_first_offered,
             $sformatf("the Write's done was offered at cycle %0d, the packet's first beat at cycle %0d", u_ftl.fault_with_done_offered,

@@ -854,6 +854,7 @@
       u_ftl.inject_done_tag = 9;
       u_ftl.inject_m2h = 1;
       u_ftl.inject_done = 1;
+      u_ftl.inject_credit = 1;
     end
     repeat (cycles_in) @(posedge clk);
     u_fw.fw_epoch = rst_epoch;

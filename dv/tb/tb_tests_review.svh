@@ -194,7 +194,7 @@
       rd_err_beat.delete();
       check(w.seen_dw3[31:17] == ST_XFER_ERR, $sformatf("Write with a host read error: status 0x%0h, expected 0x%0h",
                                                         w.seen_dw3[31:17], ST_XFER_ERR));
-      check(u_ftl.stat_flagged == flagged0 + 1, $sformatf("%0d chunks flagged with tuser[5], one expected",
+      check(u_ftl.stat_flagged == flagged0 + 1, $sformatf("%0d chunks flagged with tuser[6], one expected",
                                                           u_ftl.stat_flagged - flagged0));
       review_read_back(1, slba, 4096, old, "Write with a read error");
 
@@ -203,7 +203,7 @@
       host_submit(good);
       host_wait_cmd(good);
       check(good.seen_dw3[31:17] == ST_OK, $sformatf("clean Write after the error: status 0x%0h", good.seen_dw3[31:17]));
-      check(u_ftl.stat_flagged == flagged0 + 1, "a clean chunk was flagged with tuser[5]");
+      check(u_ftl.stat_flagged == flagged0 + 1, "a clean chunk was flagged with tuser[6]");
       begin
         tb_cmd rd;
         rd = review_io_at(1, 2, 4096, 0, slba);

@@ -90,14 +90,15 @@ module tb_top;
   logic         m_axis_h2m_tready;
   logic [255:0] m_axis_h2m_tdata;
   logic [6:0]   m_axis_h2m_tid;
-  logic [5:0]   m_axis_h2m_tuser;
+  logic [6:0]   m_axis_h2m_tuser;
   logic         m_axis_h2m_tlast;
+  logic         h2m_credit;
 
   logic         s_axis_m2h_tvalid;
   logic         s_axis_m2h_tready;
   logic [255:0] s_axis_m2h_tdata;
   logic [6:0]   s_axis_m2h_tid;
-  logic [4:0]   s_axis_m2h_tuser;
+  logic [5:0]   s_axis_m2h_tuser;
   logic         s_axis_m2h_tlast;
 
   logic         s_media_done_valid;
@@ -204,6 +205,7 @@ module tb_top;
       .m_axis_h2m_tid     (m_axis_h2m_tid),
       .m_axis_h2m_tuser   (m_axis_h2m_tuser),
       .m_axis_h2m_tlast   (m_axis_h2m_tlast),
+      .h2m_credit         (h2m_credit),
       .s_axis_m2h_tvalid  (s_axis_m2h_tvalid),
       .s_axis_m2h_tready  (s_axis_m2h_tready),
       .s_axis_m2h_tdata   (s_axis_m2h_tdata),
@@ -275,6 +277,7 @@ module tb_top;
       .h2m_tid    (m_axis_h2m_tid),
       .h2m_tuser  (m_axis_h2m_tuser),
       .h2m_tlast  (m_axis_h2m_tlast),
+      .h2m_credit (h2m_credit),
       .m2h_tvalid (s_axis_m2h_tvalid),
       .m2h_tready (s_axis_m2h_tready),
       .m2h_tdata  (s_axis_m2h_tdata),
@@ -377,6 +380,7 @@ module tb_top;
       .h2m_tid     (m_axis_h2m_tid),
       .h2m_tuser   (m_axis_h2m_tuser),
       .h2m_tlast   (m_axis_h2m_tlast),
+      .h2m_credit  (h2m_credit),
       .bar0_awaddr (s_bar0_awaddr),
       .bar0_awvalid(s_bar0_awvalid),
       .bar0_awready(s_bar0_awready),
@@ -390,6 +394,7 @@ module tb_top;
 `include "tb_tests.svh"
 `include "tb_tests_review.svh"
 `include "tb_tests_modes.svh"
+`include "tb_tests_media.svh"
 `include "tb_tests_dispatch.svh"
 
   // Final report, exactly one result line
@@ -425,6 +430,9 @@ module tb_top;
     bar0_idle();
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random_rw";
     if (!$value$plusargs("VERBOSE=%d", verbose)) verbose = 0;
+    // scarce H2M credits for any test
+    if ($value$plusargs("CREDIT_MAX=%d", ftl_credit_max)) $display("FTL model: at most %0d credits outstanding", ftl_credit_max);
+    if ($value$plusargs("CREDIT_PCT=%d", ftl_credit_pct)) $display("FTL model: a credit in %0d%% of cycles", ftl_credit_pct);
     $display("test %s", test_name);
     init_pools();
     host_clear();
