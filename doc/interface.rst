@@ -167,10 +167,11 @@ accepted and discarded like any other.
 
 On ``m_axis_h2m`` the block sends each Write's chunks in order, after the FTL
 accepted the Write's media command. Writes are sent in no set order, except that
-once the block holds a Write's done, H2M starts that Write after the Write in
-progress and at most three more that it had already chosen. The host read channel
-is shared with SQ fetches and list reads, and the block keeps up to 16 data reads
-outstanding. Every packet was credited, so the FTL must take each beat offered on
+once the block holds a Write's done, H2M starts that Write after the Write whose
+chunks it is starting and at most three more that it had already chosen. The host
+read channel is shared with SQ fetches and list reads, and the block keeps up to
+16 data reads outstanding. Every packet was credited, so the FTL must take each
+beat offered on
 ``m_axis_h2m`` with ``tready`` low for at most 16 cycles at a time, inside a packet
 and between packets alike. Packets leave in the order their chunks started.
 ``tuser[6]`` is valid on the ``tlast`` beat and flags a chunk that must not be
