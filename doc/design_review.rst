@@ -7,7 +7,9 @@ in mid-operation, and the latency and area budgets. A second review of the plan
 added the rows marked S. The rework of media dispatch and PRP list storage was
 reviewed the same way before its RTL was written, by a reviewer who got only the
 specification and the reworked plan; its rows are marked D. Row P1 was found by a
-protocol model. Each row gives the failing case, its severity, the fix in
+protocol model. The media interface rework (chunks on 4 KiB units, H2M on FTL
+credits, the Write share of list slots) was reviewed in the same way before its
+RTL; its rows are marked C, and row M1 was found by the H2M credit model. Each row gives the failing case, its severity, the fix in
 the design and what covers it now: top-level tests by name, unit tests, proofs and
 the protocol models.
 
@@ -272,3 +274,93 @@ the protocol models.
      - critical
      - A fetch read error stops the dispatch queue until the controller reset.
      - ``fatal_fetch_two_reads``; ring model seeded fault ``release_after_fatal``
+   * - C1
+     - A chunk's start was decided and its credit taken while the read unit was
+       busy with a fetch; a controller reset then withdrew the read request, no
+       packet followed, and the FTL waited for a packet against that credit. Each
+       such reset leaked one credit until Write data stopped.
+     - critical
+     - A chunk is started, and uses its credit, when its first read is accepted. A
+       withdrawn read costs no credit; a chunk whose second read was withdrawn
+       ends with flagged filler.
+     - dma unit test (stop 0 to 3 cycles after the start with the read port busy,
+       credit counts compared); ``credit_reset``; H2M credit model
+   * - C2
+     - With twelve chunks started, an FTL that followed the old abort wording
+       stopped taking H2M after the packet in progress, so the other credited
+       packets held the shared read channel and the controller reset never ended.
+     - major
+     - The FTL takes H2M under the 16-cycle rule before, during and after the
+       abort; specified.
+     - ``ctrl_reset_full``, ``credit_reset``; H2M credit model
+   * - C3
+     - The count of list slots held by Writes was kept in the tracker, which never
+       sees a slot freed after a list failure, so four Writes with bad list
+       entries blocked every later long Write.
+     - major
+     - The walker keeps a Write bit per slot and clears it on every free, and
+       sends a registered slot-ok level to the pick; a checker ties the count to
+       the bits.
+     - prp unit test (six failing long Writes, then four that must dispatch)
+   * - C4
+     - The chunk count of a zero-length tag underflowed, so an FTL packet naming a
+       Flush tag passed the range check and wrote host memory.
+     - major
+     - A chunk is outside its command when its first byte is not below the length,
+       which rejects every chunk of a Flush.
+     - dma unit test (Flush-tag packets); ``dispatch_ftl_faults``
+   * - C5
+     - The unit offset was computed from the live LBADS, so a write of NS_CFG
+       between check and transfer cut a waiting Write on the wrong units.
+     - major
+     - The offset is taken at the check with the LBADS that sized the command and
+       kept with the tag.
+     - prp unit test (LBADS changed while commands wait); ``lba512_offsets``
+   * - C6
+     - An early error done of a long Write closed the done port while the FTL
+       waited for dones before granting credits, so no command could finish.
+     - major
+     - The FTL grants credits without waiting for a done or for M2H, and credits
+       the rest of a failed Write; specified.
+     - ``ftl_errors``; H2M credit model (early and held dones)
+   * - C7
+     - With 16 data reads outstanding and a host that returns IDs in request
+       order, a fetch or list read can wait behind 2,048 data beats, about 35,000
+       cycles with the slowest FTL the stream rule allows.
+     - major
+     - Not changed: 16 reads outstanding is a requirement and a tighter FTL stall
+       bound would be a duty a banked buffer cannot promise. Listed as a weakness.
+     - known issues
+   * - C8
+     - The filler packet of a failed resolution took no credit, so the FTL's count
+       fell below the block's.
+     - minor
+     - The filler waits for and uses a credit like any chunk; the checker counts
+       packets against credits.
+     - dma unit test; H2M checker
+   * - C9
+     - The plan's 16-place read queue cost about 460 flip-flops.
+     - minor
+     - An 8-place queue of 16-bit chunk records, at most two reads each; 97 flip-
+       flops more than release 1.0 in all.
+     - ``make synth``
+   * - C10
+     - The plan left out the wider stream user fields and the documents and
+       checkers that still stated the old start rule.
+     - minor
+     - Ports, documents and checkers updated.
+     - lint; dma unit test
+   * - C11
+     - A throughput row whose FTL model granted credits at a random rate would
+       fail by construction below one credit per chunk time.
+     - minor
+     - Throughput rows grant whenever fewer than 32 are outstanding.
+     - ``perf_pcie_wr``, ``perf_pcie_wr_128k``
+   * - M1
+     - Found by the H2M credit model: a controller reset that ended once the FTL
+       acknowledged and every host read and write had its response could clear a
+       started chunk still waiting in the stream buffer, losing its credit.
+     - major
+     - The reset also waits until every started Write chunk has left on the
+       stream; specified (the RTL already waited on the H2M idle report).
+     - H2M credit model seeded fault; ``ctrl_reset_full``
