@@ -22,7 +22,9 @@ rtl/ftl/rnv_ftl_buf_banks.v
 rtl/ftl/rnv_ftl_buf_slots.v
 rtl/ftl/rnv_ftl_buf.v
 rtl/ftl/rnv_ftl_map_bulk.v
+rtl/ftl/rnv_ftl_map_port.v
 rtl/ftl/rnv_ftl_map.v
+rtl/ftl/rnv_ftl_mcache_flush.v
 rtl/ftl/rnv_ftl_mcache.v
 rtl/ftl/rnv_ftl_alloc_stream.v
 rtl/ftl/rnv_ftl_alloc_meta.v
