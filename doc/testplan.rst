@@ -639,26 +639,24 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make coverage`` on the current RTL, from all
-106 rows of the unit and top-level test lists with the three exclusions (474 s on
+117 rows of the unit and top-level test lists with the three exclusions (760 s on
 8 cores, with other jobs on the machine). No row is left out. Every row passed, and
-every cover point and checker cover property was reached except the checker cover
-of 16 data reads outstanding, which the one-chunk rule of H2M makes unreachable; it
-was replaced by a cover of the two reads of one chunk.
+every cover point and checker cover property was reached.
 
 ==========  ==================  ==================
 unit        lines               branches
 ==========  ==================  ==================
 axi         84/85, 98.8%        34/35, 97.1%
-common      57/57, 100%         30/30, 100%
+common      58/58, 100%         32/32, 100%
 cpl         32/32, 100%         14/14, 100%
-dma         291/291, 100%       156/156, 100%
+dma         292/292, 100%       160/160, 100%
 irq         148/148, 100%       70/70, 100%
-prp         472/474, 99.6%      248/250, 99.2%
+prp         494/494, 100%       266/267, 99.6%
 qctx        524/527, 99.4%      217/219, 99.1%
 regs        509/526, 96.8%      218/224, 97.3%
 sq_fetch    102/103, 99.0%      50/51, 98.0%
-tracker     314/314, 100%       168/168, 100%
-total       2533/2557, 99.1%    1205/1217, 99.0%
+tracker     318/318, 100%       164/164, 100%
+total       2561/2583, 99.1%    1225/1236, 99.1%
 ==========  ==================  ==================
 
 The points still missed are these:
