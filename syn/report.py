@@ -115,7 +115,7 @@ def module_path(pin):
     return ".".join(parts[:-1]) if len(parts) > 1 else "(top)"
 
 
-def report_synth(folder):
+def report_synth(folder, budget=FLOP_BUDGET, expected_macros=None):
     failures = []
     counts, total = read_cells(folder / "cells.rpt")
     results = read_results(folder / "results.rpt")
@@ -131,21 +131,22 @@ def report_synth(folder):
             f"({int(results['registers'])})")
 
     print(f"report: cells {total}, area {results['area']:.1f} um2")
-    verdict = "within" if flops <= FLOP_BUDGET else "OVER"
-    print(f"report: flip-flops outside macros {flops} ({verdict} the budget of {FLOP_BUDGET})")
+    expected = EXPECTED_MACROS if expected_macros is None else expected_macros
+    verdict = "within" if flops <= budget else "OVER"
+    print(f"report: flip-flops outside macros {flops} ({verdict} the budget of {budget})")
     if latches:
         print(f"report: latches {latches}")
         failures.append(f"{latches} latches")
-    if flops > FLOP_BUDGET:
-        failures.append(f"{flops} flip-flops over the budget of {FLOP_BUDGET}")
+    if flops > budget:
+        failures.append(f"{flops} flip-flops over the budget of {budget}")
 
     print("report: macro instances by type")
-    for cell in sorted(set(macros) | set(EXPECTED_MACROS)):
+    for cell in sorted(set(macros) | set(expected)):
         found = macros.get(cell, 0)
         names = ", ".join(name for kind, name in instances if kind == cell)
         print(f"  {cell:20s} {found}  {names}")
-        if found != EXPECTED_MACROS.get(cell, 0):
-            failures.append(f"{found} x {cell}, expected {EXPECTED_MACROS.get(cell, 0)}")
+        if found != expected.get(cell, 0):
+            failures.append(f"{found} x {cell}, expected {expected.get(cell, 0)}")
     if len(instances) != sum(macros.values()):
         raise ReportError(f"netlist holds {len(instances)} macros, cell table {sum(macros.values())}")
 
@@ -283,10 +284,20 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("kind", choices=["synth", "layout"])
     parser.add_argument("folder", type=Path)
+    parser.add_argument("--budget", type=int, default=FLOP_BUDGET,
+                        help="flip-flop budget outside the macros")
+    parser.add_argument("--macros", default="",
+                        help="expected macro counts as name=count,name=count")
     args = parser.parse_args()
+    expected = None
+    if args.macros:
+        expected = {}
+        for item in args.macros.split(","):
+            name, _, count = item.partition("=")
+            expected[name.strip()] = int(count)
     try:
         if args.kind == "synth":
-            failures = report_synth(args.folder)
+            failures = report_synth(args.folder, args.budget, expected)
         else:
             failures = report_layout(args.folder)
     except ReportError as error:

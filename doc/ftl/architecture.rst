@@ -84,17 +84,29 @@ unit              memory                            macros
 ================  ================================  ============================================
 ``buf``           data buffer, slot s in bank        16 x fakeram7_256x256, word {s[4], beat}
                   s mod 16
-``cmd``           tag context, 128 x 128 bits       2 x fakeregfile_128x64
+``cmd``           tag context (static word and      2 x fakeregfile_128x64
+                  count word), 128 rows
+``cmd``           new and old PPN of each unit      2 x fakeregfile_128x64, 32 rows used
+                  step, written by two pulses
+                  that can meet in one cycle
 ``map``           operation payloads (LPN, new and  2 x fakeregfile_128x64, 16 rows used
                   expected entry, label)
 ``mcache``        frame dirty bits, 4,096           1 x fakeregfile_128x64, 64 rows used
-``alloc``         slot metadata, 32 x 96 bits       2 x fakeregfile_128x64, 32 rows used
+``alloc``         slot metadata: stream and name,   4 x fakeregfile_128x64, 32 rows used
+                  and one sequence memory per
+                  stream, because the three
+                  position pulses can meet in
+                  one cycle
 ``fsched``        operation payloads (page, slots,  1 x fakeregfile_128x64, 32 rows used
                   stream, requester)
 ``blk``           superblock table, 1,024 x 64      4 x fakeram_256x64
 ``blk``           victim buckets, 32 x 1,024 bits   1 x fakeram7_256x256, 128 rows used
-``blk``           free FIFO, 1,024 x 10 bits        1 x fakeram_256x64, four entries a word
+``blk``           dies waiting to be retired        1 x fakeram_256x64, four 16-bit masks a
+                                                    word
 ================  ================================  ============================================
+
+The free FIFO is a list linked through the superblock table: the VPC field of a
+FREE entry holds the next free superblock.
 
 Valid bits, states, pin counts, lock LPNs and everything compared in parallel stay
 in flip-flops. The budget is 12,000 flip-flops outside the macros for the whole
@@ -288,7 +300,10 @@ Map operations (``hm`` from cmd, ``gm`` from gc, ``am`` from alloc, to map)
     entry while its lock is held, and ``XCHG_HELD`` and ``UNLOCK`` name the held
     lock by LPN and reuse that entry, so they are taken even when every other entry
     is in use. ``cmd`` has at most 8 locking operations (``LOOKUP_LOCK`` or
-    ``EXCHANGE``, waiting or held) on ``hm`` at a time. When ``map_fatal`` is high every operation is
+    ``EXCHANGE``, waiting or held) on ``hm`` at a time, and at most 12 operations
+    in all, a held lock counting until its ``XCHG_HELD`` or ``UNLOCK`` is
+    answered. It raises a waiting ``XCHG_HELD`` or ``UNLOCK`` ahead of any new
+    operation, so every ``hm`` request is taken within a few cycles. When ``map_fatal`` is high every operation is
     still answered, and a response given while it is high means failure.
 
 ================  =====  ====  ===========================================

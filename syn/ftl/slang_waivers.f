@@ -1,0 +1,3 @@
+-Wno-unused-port
+-Wno-unused-but-set-net
+--suppress-warnings dv/ftl/checkers/*.sv
