@@ -14,6 +14,10 @@ import re
 import subprocess
 import sys
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
+import run_tests  # noqa: E402
+from run_mutants import TEST_LISTS  # noqa: E402
+
 # Fixed operator list: name, pattern, replacement
 OPERATORS = [
     ("eq-to-ne", r"==", "!="),
@@ -85,6 +89,9 @@ def main():
                         help="draw only lines whose text matches this regular expression")
     parser.add_argument("--wire-assigns", action="store_true",
                         help="also draw wires declared with their value (draws from seed 3 on)")
+    parser.add_argument("--balance", action="store_true",
+                        help="alternate control and data lines over the whole draw rather than within "
+                             "each unit, so that units of three rows still give half of each (draws from seed 5 on)")
     args = parser.parse_args()
 
     units = []
@@ -93,6 +100,12 @@ def main():
             words = line.split("#", 1)[0].split()
             if words:
                 units.append((words[0], int(words[1]), words[2], words[3:]))
+
+    # Check that every unit's test is a row of a test list
+    tests = {row["name"] for row in run_tests.read_rows(TEST_LISTS)}
+    unknown = sorted({unit[2] for unit in units if unit[2] not in tests})
+    if unknown:
+        sys.exit(f"draw_mutants: no test list has {', '.join(unknown)}")
 
     existing = []
     if os.path.exists(args.table):
@@ -125,8 +138,9 @@ def main():
         controls = [row for row in order if row[5] == "control"]
         datas = [row for row in order if row[5] == "data"]
         picks = []
+        start = len(new_rows) if args.balance else 0
         while len(picks) < count and (controls or datas):
-            source = controls if (len(picks) % 2 == 0 and controls) or not datas else datas
+            source = controls if ((start + len(picks)) % 2 == 0 and controls) or not datas else datas
             picks.append(source.pop(0))
         for path, number, old, new, operator, kind in picks:
             new_rows.append({

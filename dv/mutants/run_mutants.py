@@ -18,6 +18,10 @@ import sys
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
 import run_tests  # noqa: E402
 
+# Rows of both blocks that a mutant may name as its test
+TEST_LISTS = ["dv/tests/unit_list.txt", "dv/tests/test_list.txt",
+              "dv/ftl/unit_list.txt", "dv/ftl/test_list.txt"]
+
 
 def read_list(path):
     names = {}
@@ -88,8 +92,7 @@ def main():
     if not template or not build_template:
         sys.exit("run_mutants: SIM_TEMPLATE or SIM_BUILD_TEMPLATE is not set, so no mutant can run")
     root = os.getcwd()
-    tests = {row["name"]: row for row in run_tests.read_rows(
-        ["dv/tests/unit_list.txt", "dv/tests/test_list.txt"])}
+    tests = {row["name"]: row for row in run_tests.read_rows(TEST_LISTS)}
     enabled = read_list(args.enabled)
     waived = read_list(args.waivers)
     if len(waived) > 2:
@@ -98,6 +101,9 @@ def main():
         rows = [row for row in csv.DictReader(handle) if row["unit"] in enabled]
     if not rows:
         sys.exit("run_mutants: no unit is enabled, so no mutant ran")
+    unknown = sorted({row["test"] for row in rows if row["test"] not in tests})
+    if unknown:
+        sys.exit(f"run_mutants: no test list has {', '.join(unknown)}, so their mutants cannot run")
 
     print(f"run_mutants: {len(rows)} mutants of units {', '.join(sorted(enabled))}", flush=True)
 
