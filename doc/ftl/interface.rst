@@ -262,7 +262,8 @@ ID     traffic
        4 KiB
 =====  ==========================================================================
 
-Responses on one read ID return in order, and B responses in order. A read
+Responses on one read ID return in order, and B responses of one write ID in
+order. The FTL relies on no order between IDs. A read
 issued after the B response of a write to the same bytes must return the written
 data. Any other response than OKAY is fatal: the FTL logs MAP_ERROR, sets
 FTL_STATUS.FATAL, issues no new map memory transaction, and completes every
@@ -469,7 +470,9 @@ ignored.
 operation       action
 ==============  ========================================================================
 relocate        collect the CLOSED superblock at GCOP_TARGET next, as the victim after
-                the current one, whatever the watermarks
+                the current one, whatever the watermarks; the operation ends when the
+                collector has taken the request, and a target that is not CLOSED is
+                refused
 release         erase the PARKED superblock at GCOP_TARGET and return it to the
                 free FIFO, whatever its VPC, because firmware has decided that its
                 remaining units are dead
