@@ -192,7 +192,11 @@ while ``cfg_enable`` is low, so the units may sample the others at any time.
 ``cfg_seq_load`` pulses only while ``cfg_enable`` is low. While ``cfg_enable`` is
 low the command front end accepts no media command, host data grants no credit,
 the collector starts nothing and the allocator's idle timer stops. ``cfg_pause``
-stops new media commands and new victims and lets all other work finish.
+stops new media commands and new victims and lets all other work finish. While
+it is high the allocator pads a stream's open page once no host or GC request
+waits and the page has had no new position for 4,096 cycles. The wait keeps a
+victim or flush-all that runs through the pause from padding a page for each of
+its units.
 
 ====================  =====  =============================  ===================================================
 signal                width  to                             meaning
@@ -789,6 +793,9 @@ reports the end on ``hin``. A flagged chunk, or one that ended early or late, is
 released by host data and reported with ``hin_flag``; a sunk packet returns its
 reservation on ``credit_drop``. Host data pulses ``h2m_credit`` once for each
 ``credit_take`` while ``credit_avail`` is high, keeping at most 32 credits out.
+The buffer keeps at most 8 host-write slots reserved ahead of their packets, so
+credits that the host interface holds for Writes it has not started never take
+the shared slots that Reads need.
 
 ``rout`` sends one Read chunk on M2H from a slot or as zeros, beats
 ``16 x rout_req_first`` to ``16 x (first + count) - 1`` of the slot, and then
@@ -890,7 +897,8 @@ map cache drops the lock, takes a PPN and starts again.
 When a lock falls, parked operations on the segment start again. ``dirty`` marks
 a frame whose entry write landed; the dirty bits live in the map cache. A segment
 whose newest copy sits in a map-stream page that is not yet programmed is loaded
-only after a map flush on ``mfl``. ``seq_take`` takes ``map_seq`` for a map-stream
+only after a map flush on ``mfl``, and a miss asks for a map flush only then, because
+every needless flush pads the open map page. ``seq_take`` takes ``map_seq`` for a map-stream
 unit: the unit gets the value of ``map_seq`` in that cycle, and an entry write in
 the same cycle gets the next number.
 

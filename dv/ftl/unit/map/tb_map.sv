@@ -1746,6 +1746,38 @@ module tb_map;
         end
     endtask
 
+    // Count map flushes and map-stream grants
+    int mc_flushes = 0;
+    int mc_grants = 0;
+
+    always @(posedge clk) begin
+        if (!rst && use_mcache) begin
+            if (mfl_req_valid && mfl_req_ready) mc_flushes++;
+            if (mp_req_valid && mp_req_ready) mc_grants++;
+        end
+    end
+
+    // Miss on every segment after a flush-all, with no map-stream page left open.
+    // Sweep twice, because FIFO replacement over four frames then misses on all six.
+    task automatic clean_miss_phase();
+        int flushes = mc_flushes;
+        int grants = mc_grants;
+        int reads = mc_reads;
+        $display("tb_map: misses with every map-stream page programmed");
+        for (int pass = 0; pass < 2; pass++) begin
+            for (int sg = 0; sg < NSEG; sg++) begin
+                send(0, LOOKUP, {10'(sg), 10'd0}, 0, 0);
+                wait_quiet();
+            end
+        end
+        check(mc_reads >= reads + NSEG, $sformatf("only %0d segment reads in the miss sweep", mc_reads - reads));
+        check(mc_grants == grants, "lookups took map-stream positions");
+
+        // Check that no miss raised a flush, since no map-stream page holds an unprogrammed copy
+        check(mc_flushes == flushes, $sformatf("%0d map flushes with nothing written since the flush-all",
+                                               mc_flushes - flushes));
+    endtask
+
     // Find a segment on flash whose copy sits in a programmed page
     function automatic int flash_segment(input int skip);
         for (int sg = 0; sg < NSEG - 1; sg++) begin
@@ -1946,6 +1978,8 @@ module tb_map;
             audit("map units");
             flush_all_phase();
             audit("first flush-all");
+            clean_miss_phase();
+            audit("misses after flush-all");
             lost_phase();
             wait_quiet();
             audit("lost copies");
