@@ -227,18 +227,10 @@ module rnv_ftl_alloc (
     end
 
     wire [NUM_STREAMS-1:0] req_valid = {mp_req_valid, gp_req_valid, hp_req_valid};
-    wire [SLOT_W-1:0] req_slot[0:NUM_STREAMS-1];
-    wire [31:0] req_name[0:NUM_STREAMS-1];
     wire [NUM_STREAMS-1:0] pos_valid = {mp_pos_valid, gp_pos_valid, hp_pos_valid};
     wire [SLOT_W-1:0] pos_slot[0:NUM_STREAMS-1];
     wire [NUM_STREAMS-1:0] pos_pad = {mp_pos_pad, gp_pos_pad, hp_pos_pad};
 
-    assign req_slot[HOST] = hp_req_slot;
-    assign req_slot[GC]   = gp_req_slot;
-    assign req_slot[MAP]  = mp_req_slot;
-    assign req_name[HOST] = hp_req_name;
-    assign req_name[GC]   = gp_req_name;
-    assign req_name[MAP]  = mp_req_name;
     assign pos_slot[HOST] = hp_pos_slot;
     assign pos_slot[GC]   = gp_pos_slot;
     assign pos_slot[MAP]  = mp_pos_slot;
@@ -266,6 +258,7 @@ module rnv_ftl_alloc (
     wire [NUM_STREAMS-1:0] page_last;
     wire [NUM_STREAMS-1:0] exhaust_block;
     wire [NUM_STREAMS-1:0] idle_expired;
+    wire [NUM_STREAMS-1:0] pause_quiet;
     wire [NUM_STREAMS-1:0] closing_valid;
     wire [PPN_W-1:0] stream_ppn[0:NUM_STREAMS-1];
     wire [UNITS-1:0] page_rest[0:NUM_STREAMS-1];
@@ -297,6 +290,7 @@ module rnv_ftl_alloc (
                 .page_rest    (page_rest[s]),
                 .exhaust_block(exhaust_block[s]),
                 .idle_expired (idle_expired[s]),
+                .pause_quiet  (pause_quiet[s]),
                 .closing_valid(closing_valid[s]),
                 .closing_sb   (closing_sb[s]),
                 .room         (room[s])
@@ -347,7 +341,7 @@ module rnv_ftl_alloc (
     wire pause_pad = cfg_pause && !hp_req_valid && !gp_req_valid;
     wire [NUM_STREAMS-1:0] filling = sb_valid & ~page_first;
 
-    assign pad_now = filling & ~exhaust_block & (idle_expired | pad_want | {NUM_STREAMS{pause_pad}});
+    assign pad_now = filling & ~exhaust_block & (idle_expired | pad_want | ({NUM_STREAMS{pause_pad}} & pause_quiet));
 
     // Grant one position a cycle
     reg [NUM_STREAMS-1:0] stream_ok;
@@ -357,7 +351,7 @@ module rnv_ftl_alloc (
         stream_ok[GC] = !page_first[GC] || (free_entries > ONE_ENTRY);
         stream_ok[MAP] = !page_first[MAP] || free_found;
         stream_ok = stream_ok & sb_valid & ~(exhaust_block & page_last) & ~pad_now
-                  & {NUM_STREAMS{live}};
+                  & {NUM_STREAMS{live_reg}};
     end
 
     wire [1:0] grant_index;
@@ -376,14 +370,40 @@ module rnv_ftl_alloc (
         .grant_valid(grant_any)
     );
 
-    assign hp_req_ready = grant[HOST];
-    assign gp_req_ready = grant[GC];
-    assign mp_req_ready = grant[MAP];
+    // Gate the readies with rst here only, so rst stays out of the page-table writes
+    assign hp_req_ready = grant[HOST] && live;
+    assign gp_req_ready = grant[GC] && live;
+    assign mp_req_ready = grant[MAP] && live;
 
-    wire [SLOT_W-1:0] grant_slot = req_slot[grant_index];
-    wire [PPN_W-1:0] grant_ppn = stream_ppn[grant_index];
-    wire [UNIT_W-1:0] grant_unit = grant_ppn[UNIT_W-1:0];
-    wire grant_new_page = page_first[grant_index];
+    // Select the granted request by case, so no index passes the third stream
+    reg [SLOT_W-1:0] grant_slot;
+    reg [31:0] grant_name;
+    reg [PPN_W-1:0] grant_ppn;
+    reg grant_new_page;
+    reg [ENTRY_W-1:0] fill_entry_reg[0:NUM_STREAMS-1];
+
+    always @(*) begin
+        case (grant_index)
+            S_GC: begin
+                grant_slot = gp_req_slot;
+                grant_name = gp_req_name;
+                grant_ppn = stream_ppn[GC];
+                grant_new_page = page_first[GC];
+            end
+            S_MAP: begin
+                grant_slot = mp_req_slot;
+                grant_name = mp_req_name;
+                grant_ppn = stream_ppn[MAP];
+                grant_new_page = page_first[MAP];
+            end
+            default: begin
+                grant_slot = hp_req_slot;
+                grant_name = hp_req_name;
+                grant_ppn = stream_ppn[HOST];
+                grant_new_page = page_first[HOST];
+            end
+        endcase
+    end
 
     // Answer each request the cycle after its grant
     reg [NUM_STREAMS-1:0] rsp_valid_reg;
@@ -413,7 +433,6 @@ module rnv_ftl_alloc (
     assign mp_rsp_ppn   = rsp_ppn_reg;
 
     // Keep the filling entry of each stream and its pages in order
-    reg [ENTRY_W-1:0] fill_entry_reg[0:NUM_STREAMS-1];
     wire [NUM_STREAMS-1:0] order_valid;
     wire [ENTRY_W-1:0] order_head[0:NUM_STREAMS-1];
     wire [NUM_STREAMS-1:0] order_pop;
@@ -479,7 +498,15 @@ module rnv_ftl_alloc (
 
     wire pg_load = live && !pg_valid_reg && (|head_ready);
     wire [1:0] pg_pick = head_ready[MAP] ? S_MAP : head_ready[GC] ? S_GC : S_HOST;
-    wire [ENTRY_W-1:0] pg_entry = order_head[pg_pick];
+    reg [ENTRY_W-1:0] pg_entry;
+
+    always @(*) begin
+        case (pg_pick)
+            S_GC: pg_entry = order_head[GC];
+            S_MAP: pg_entry = order_head[MAP];
+            default: pg_entry = order_head[HOST];
+        endcase
+    end
 
     assign order_pop = {NUM_STREAMS{pg_load}} & ({{(NUM_STREAMS - 1) {1'b0}}, 1'b1} << pg_pick);
 
@@ -615,6 +642,20 @@ module rnv_ftl_alloc (
         end
     end
 
+    // Work out each stream's next slot list before the grant, which then only selects
+    wire [SLOT_W-1:0] stream_slot[0:NUM_STREAMS-1];
+    reg [SLOTS_W-1:0] fill_slots[0:NUM_STREAMS-1];
+
+    assign stream_slot[HOST] = hp_req_slot;
+    assign stream_slot[GC]   = gp_req_slot;
+    assign stream_slot[MAP]  = mp_req_slot;
+
+    always @(*) begin
+        for (n = 0; n < NUM_STREAMS; n = n + 1) begin
+            fill_slots[n] = set_slot(ent_slots_reg[fill_entry_reg[n]], stream_ppn[n][UNIT_W-1:0], stream_slot[n]);
+        end
+    end
+
     // Update the page table
     always @(posedge clk) begin
         if (rst) begin
@@ -660,11 +701,12 @@ module rnv_ftl_alloc (
             ent_decided_reg[free_entry] <= {UNITS{1'b0}};
             ent_pad_reg[free_entry] <= {UNITS{1'b0}};
             fill_entry_reg[grant_index] <= free_entry;
-        end else if (grant_any) begin
-            ent_slots_reg[fill_entry_reg[grant_index]] <= set_slot(
-                ent_slots_reg[fill_entry_reg[grant_index]], grant_unit, grant_slot
-            );
-            ent_filled_reg[fill_entry_reg[grant_index]][grant_unit] <= 1'b1;
+        end
+        for (n = 0; n < NUM_STREAMS; n = n + 1) begin
+            if (grant[n] && !page_first[n]) begin
+                ent_slots_reg[fill_entry_reg[n]] <= fill_slots[n];
+                ent_filled_reg[fill_entry_reg[n]][stream_ppn[n][UNIT_W-1:0]] <= 1'b1;
+            end
         end
     end
 
@@ -845,7 +887,11 @@ module rnv_ftl_alloc (
         end else begin
             sbc_valid_reg <= |close_ready;
         end
-        sbc_sb_reg <= closing_sb[close_pick];
+        case (close_pick)
+            S_GC: sbc_sb_reg <= closing_sb[GC];
+            S_MAP: sbc_sb_reg <= closing_sb[MAP];
+            default: sbc_sb_reg <= closing_sb[HOST];
+        endcase
     end
 
     assign sbc_valid = sbc_valid_reg && live;
@@ -908,7 +954,7 @@ module rnv_ftl_alloc (
         .grant        (grant_any),
         .grant_slot   (grant_slot),
         .grant_stream (grant_index),
-        .grant_name   (req_name[grant_index]),
+        .grant_name   (grant_name),
         .pos_valid    (pos_valid),
         .pos_slots    ({mp_pos_slot, gp_pos_slot, hp_pos_slot}),
         .pos_seqs     ({mp_pos_seq, gp_pos_seq, hp_pos_seq}),

@@ -38,6 +38,19 @@ module rnv_ftl_alloc_flush #(
 
     assign req_ready = ~taken_reg & ~active_reg & {NUM_PORTS{live}};
 
+    function automatic names_stream;
+        input [STREAMS_W-1:0] streams;
+        input [STREAM_W-1:0] stream;
+        begin
+            case (stream)
+                `RNV_FTL_STREAM_HOST: names_stream = streams[0];
+                `RNV_FTL_STREAM_GC: names_stream = streams[1];
+                `RNV_FTL_STREAM_MAP: names_stream = streams[2];
+                default: names_stream = 1'b0;
+            endcase
+        end
+    endfunction
+
     // Snapshot the open pages of the named streams
     reg [NUM_ENTRIES-1:0] snap[0:NUM_PORTS-1];
     reg [NUM_PORTS-1:0] pad_request;
@@ -48,7 +61,7 @@ module rnv_ftl_alloc_flush #(
         pad_request = {NUM_PORTS{1'b0}};
         for (n = 0; n < NUM_PORTS; n = n + 1) begin
             for (e = 0; e < NUM_ENTRIES; e = e + 1) begin
-                snap[n][e] = ent_open[e] && streams_reg[n][ent_streams[e*STREAM_W+:STREAM_W]];
+                snap[n][e] = ent_open[e] && names_stream(streams_reg[n], ent_streams[e*STREAM_W+:STREAM_W]);
             end
             if (taken_reg[n]) begin
                 pad_request = pad_request | streams_reg[n];

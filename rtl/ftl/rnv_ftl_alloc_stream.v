@@ -29,6 +29,7 @@ module rnv_ftl_alloc_stream #(
     output wire [`RNV_FTL_UNITS_PER_PAGE-1:0] page_rest,
     output wire                               exhaust_block,
     output wire                               idle_expired,
+    output wire                               pause_quiet,
     output wire                               closing_valid,
     output wire [          `RNV_FTL_SB_W-1:0] closing_sb,
     output wire [         `RNV_FTL_VPC_W-1:0] room
@@ -44,6 +45,7 @@ module rnv_ftl_alloc_stream #(
     localparam IDLE_W = `RNV_FTL_IDLE_W;
     localparam TIMER_W = IDLE_W + 8;
     localparam [UNIT_W-1:0] LAST_UNIT = {UNIT_W{1'b1}};
+    localparam PAUSE_WAIT_LOG = 12;
 
     reg sb_valid_reg;
     reg [1:0] open_stage_reg;
@@ -159,6 +161,10 @@ module rnv_ftl_alloc_stream #(
 
     assign idle_expired = filling && (cfg_idle_time != {IDLE_W{1'b0}})
                        && (timer_reg[TIMER_W-1:8] >= cfg_idle_time);
+
+    // Pad for a pause only after 4,096 quiet cycles, because the units of a running
+    // victim or flush-all arrive with gaps, and padding each gap would waste a page a unit
+    assign pause_quiet = filling && (timer_reg[TIMER_W-1:PAUSE_WAIT_LOG] != {(TIMER_W - PAUSE_WAIT_LOG) {1'b0}});
 
     // Count the positions left in the superblock
     generate

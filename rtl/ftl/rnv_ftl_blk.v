@@ -96,6 +96,7 @@ module rnv_ftl_blk (
     localparam [3:0] S_FIND1 = 4'd11;
     localparam [3:0] S_FIND2 = 4'd12;
     localparam [3:0] S_ACK = 4'd13;
+    localparam [3:0] S_DEC = 4'd14;
 
     localparam [2:0] OP_SBC = 3'd0;
     localparam [2:0] OP_PFAIL = 3'd1;
@@ -297,7 +298,26 @@ module rnv_ftl_blk (
     wire rd_at_zero = (rd_vpc == {VPC_W{1'b0}});
     wire [VPC_W-1:0] vpc_new = phase_reg ? (rd_at_zero ? rd_vpc : rd_vpc - VPC_ONE) : rd_vpc + VPC_ONE;
     wire [BUCKET_W-1:0] vpc_new_bucket = bucket_of(vpc_new, cfg_bucket_shift);
-    wire vpc_move = rd_closed && (vpc_new_bucket != rd_bucket);
+
+    // Precompute the bucket edges from the shift, so a count change is classed
+    // from the table read by masks and compares alone, without the adder and shifter
+    wire [VPC_W-1:0] mask_narrow = ~({VPC_W{1'b1}} << cfg_bucket_shift);
+    wire [63:0] cap_wide = {{(64 - BUCKET_W) {1'b0}}, BUCKET_MAX} << cfg_bucket_shift;
+    reg [VPC_W-1:0] low_mask_reg;
+    reg [VPC_W:0] cap_edge_reg;
+
+    always @(posedge clk) begin
+        low_mask_reg <= mask_narrow;
+        cap_edge_reg <= (cap_wide[63:VPC_W] != {(64 - VPC_W) {1'b0}}) ? {1'b1, {VPC_W{1'b0}}} : {1'b0, cap_wide[VPC_W-1:0]};
+    end
+
+    // An increment crosses an edge from low bits all ones below the top bucket, a decrement
+    // from low bits all zero at or below its start
+    wire low_ones = ((rd_vpc & low_mask_reg) == low_mask_reg);
+    wire low_zero = ((rd_vpc & low_mask_reg) == {VPC_W{1'b0}});
+    wire inc_move = low_ones && ({1'b0, rd_vpc} < cap_edge_reg);
+    wire dec_move = low_zero && !rd_at_zero && ({1'b0, rd_vpc} <= cap_edge_reg);
+    wire vpc_move = rd_closed && (phase_reg ? dec_move : inc_move);
 
     // Victim check: a named superblock may also be a parked one that firmware releases
     wire rd_parked = (rd_state == `RNV_FTL_SBST_PARKED);
@@ -406,7 +426,7 @@ module rnv_ftl_blk (
     // After a write: the decrement, the link or the answer
     wire post_dec = (op_reg == OP_VPC) && !phase_reg && vpc_dec;
     wire post_link = link_reg && (count_reg != {(SB_W + 1) {1'b0}});
-    wire [3:0] post_state = post_dec ? S_RD : (post_link ? S_LRD : S_ACK);
+    wire [3:0] post_state = post_dec ? S_DEC : (post_link ? S_LRD : S_ACK);
 
     // Memory ports
     always @(*) begin
@@ -575,10 +595,6 @@ module rnv_ftl_blk (
                             bset_reg     <= vpc_move;
                             bset_row_reg <= {vpc_new_bucket, sb_reg[SB_W-1:BIT_W]};
                             state_reg    <= vpc_move ? S_BRD1 : post_state;
-                            if (post_dec && !vpc_move) begin
-                                phase_reg <= 1'b1;
-                                sb_reg    <= vpc_dec_sb;
-                            end
                         end
                         OP_VIC: begin
                             found_reg <= vic_ok;
@@ -607,10 +623,6 @@ module rnv_ftl_blk (
                 S_BWR1: begin
                     summary_reg[bclr_row_reg] <= (clr_word != {WORD_W{1'b0}});
                     state_reg <= bset_reg ? S_BRD2 : post_state;
-                    if (!bset_reg && post_dec) begin
-                        phase_reg <= 1'b1;
-                        sb_reg    <= vpc_dec_sb;
-                    end
                 end
 
                 S_BRD2: begin
@@ -620,10 +632,13 @@ module rnv_ftl_blk (
                 S_BWR2: begin
                     summary_reg[bset_row_reg] <= 1'b1;
                     state_reg <= post_state;
-                    if (post_dec) begin
-                        phase_reg <= 1'b1;
-                        sb_reg    <= vpc_dec_sb;
-                    end
+                end
+
+                // Turn to the decrement in a cycle of its own, so the table read never steers sb_reg
+                S_DEC: begin
+                    phase_reg <= 1'b1;
+                    sb_reg    <= vpc_dec_sb;
+                    state_reg <= S_RD;
                 end
 
                 S_LRD: begin

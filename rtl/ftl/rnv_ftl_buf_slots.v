@@ -49,6 +49,7 @@ module rnv_ftl_buf_slots (
     localparam [CNT_W-1:0] RSV_HREAD = `RNV_FTL_RSV_HREAD;
     localparam [CNT_W-1:0] RSV_GC = `RNV_FTL_RSV_GC;
     localparam [CNT_W-1:0] RSV_RAW = `RNV_FTL_RSV_RAW;
+    localparam [CNT_W-1:0] MAX_RESERVED = 8;
 
     // Allocation requesters, one winner a cycle
     localparam [2:0] REQ_ARM = 3'd0;
@@ -124,7 +125,12 @@ module rnv_ftl_buf_slots (
     wire [2:0] alloc_index;
     wire alloc_any;
 
-    assign alloc_req[REQ_ARM] = open && !armed_reg && fit_hwrite;
+    // Keep at most 8 host-write slots reserved ahead of their packets. Credits that the
+    // host interface holds for Writes it has not fetched would otherwise fill the shared
+    // slots and leave Reads their reserve of 4.
+    wire reserve_room = reserved_reg < MAX_RESERVED;
+
+    assign alloc_req[REQ_ARM] = open && !armed_reg && fit_hwrite && reserve_room;
     assign alloc_req[REQ_OFFER] = open && !offer_valid_reg && (reserved_reg != 0) && !credit_drop && free_found;
     assign alloc_req[REQ_GSL] = open && gsl_req_valid && fit_gsl && free_found;
     assign alloc_req[REQ_MSL] = open && msl_req_valid && fit_gc && free_found;

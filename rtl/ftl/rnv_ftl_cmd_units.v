@@ -120,6 +120,8 @@ module rnv_ftl_cmd_units (
     localparam LOCK_W = 4;
     localparam PIN_W = 4;
     localparam [LOCK_W-1:0] MAX_LOCKS = 8;
+    localparam ENTRY_W = 6;
+    localparam [ENTRY_W-1:0] MAX_ENTRIES = `RNV_FTL_MAP_OPS - 2 * `RNV_FTL_MAP_OPS_KEPT;
     localparam [PIN_W-1:0] MAX_PINS = `RNV_FTL_MAX_PINS;
 
     // Unit states: steps waiting for a port, then waits for an answer
@@ -175,10 +177,10 @@ module rnv_ftl_cmd_units (
     localparam [LOCK_W-1:0] LOCK_ONE = {{(LOCK_W - 1) {1'b0}}, 1'b1};
     localparam [PIN_W-1:0] PIN_ONE = {{(PIN_W - 1) {1'b0}}, 1'b1};
 
-    // FIFO fill levels are not needed; each FIFO is guarded by its own ready
-    /* verilator lint_off UNUSEDSIGNAL */
     wire [2:0] opq_count;
     wire [2:0] hit_count;
+    // The other FIFOs are guarded by their own ready
+    /* verilator lint_off UNUSEDSIGNAL */
     wire [2:0] merge_count;
     wire [2:0] rout_count;
     /* verilator lint_on UNUSEDSIGNAL */
@@ -233,7 +235,7 @@ module rnv_ftl_cmd_units (
     wire opq_room;
     wire hit_valid;
     wire [2*SLOT_W-1:0] hit_head;
-    // Hits never outnumber the queries outstanding, so the hit queue never fills
+    // The query limit keeps the hit queue from filling
     /* verilator lint_off UNUSEDSIGNAL */
     wire hit_room;
     /* verilator lint_on UNUSEDSIGNAL */
@@ -344,6 +346,7 @@ module rnv_ftl_cmd_units (
     reg [          1:0] s1_status_reg;
     reg [   SLOT_W-1:0] last_pick_reg;
     reg [   LOCK_W-1:0] locks_reg;
+    reg [  ENTRY_W-1:0] lookups_reg;
     reg [    PIN_W-1:0] pins_reg;
 
     wire                hm_busy;
@@ -354,67 +357,160 @@ module rnv_ftl_cmd_units (
     wire                merge_busy;
     wire                pad_busy;
 
-    wire s1_hm = s1_valid_reg && (s1_act_reg == ACT_LOOKUP || s1_act_reg == ACT_XCHG || s1_act_reg == ACT_LOCK ||
-                                  s1_act_reg == ACT_HELD || s1_act_reg == ACT_UNLOCK);
-    wire free_hm = !hm_busy && !s1_hm;
-    wire free_hp = !hp_busy && !(s1_valid_reg && s1_act_reg == ACT_HP);
-    wire free_opq = !opq_busy && !(s1_valid_reg && s1_act_reg == ACT_OPQ) && opq_room && (pins_reg != MAX_PINS);
-    wire free_hrd = !hrd_busy && !(s1_valid_reg && s1_act_reg == ACT_HRD);
-    wire free_rout = !rout_busy && !(s1_valid_reg && s1_act_reg == ACT_ROUT) && rout_room;
-    wire free_merge = !merge_busy && !(s1_valid_reg && s1_act_reg == ACT_MERGE) && merge_room;
-    wire free_pad = !pad_busy && !(s1_valid_reg && s1_act_reg == ACT_PAD);
+    // Step kinds in stage 1, kept as flags so the next pick does not decode s1_act_reg
+    reg s1_hm_reg;
+    reg s1_hp_reg;
+    reg s1_opq_reg;
+    reg s1_hrd_reg;
+    reg s1_rout_reg;
+    reg s1_merge_reg;
+    reg s1_pad_reg;
+
+    wire s1_hm = s1_hm_reg;
+    wire free_hm = !hm_busy && !s1_hm_reg;
+    wire free_hp = !hp_busy && !s1_hp_reg;
+    // A query's hit waits in the hit queue after the query has left its own, so queries in
+    // flight and hits waiting together stay within the four entries of the hit queue
+    wire hit_space = ({1'b0, opq_count} + {1'b0, hit_count}) < 4'd4;
+    wire free_opq = !opq_busy && !s1_opq_reg && opq_room && hit_space && (pins_reg != MAX_PINS);
+    wire free_hrd = !hrd_busy && !s1_hrd_reg;
+    wire free_rout = !rout_busy && !s1_rout_reg && rout_room;
+    wire free_merge = !merge_busy && !s1_merge_reg && merge_room;
+    wire free_pad = !pad_busy && !s1_pad_reg;
     wire [LOCK_W-1:0] finish_count;
     wire free_lock = ({1'b0, locks_reg} + {1'b0, finish_count}) < {1'b0, MAX_LOCKS};
 
-    // Choose each unit's action from its state; an abort turns host-facing steps into drops
-    reg [3:0] act [0:NUM_SLOTS-1];
-    reg [NUM_SLOTS-1:0] act_ok;
+    // Keep lookups plus locking operations, held locks included, within the map engine's
+    // entries for hm, and let a waiting XCHG_HELD or UNLOCK go ahead of any new operation.
+    // A new operation then never waits at hm for an entry that only a release would free.
+    wire free_entry = (lookups_reg + {{(ENTRY_W - LOCK_W) {1'b0}}, locks_reg}) < MAX_ENTRIES;
+
+    // Choose each unit's action from its state; an abort turns host-facing steps into drops.
+    // Both picks are made and the abort level selects one at the end, because
+    // media_abort_req comes straight from a port.
+    reg [3:0] act_run [0:NUM_SLOTS-1];
+    reg [3:0] act_abort [0:NUM_SLOTS-1];
+    reg [NUM_SLOTS-1:0] ok_run;
+    reg [NUM_SLOTS-1:0] ok_abort;
+    reg release_run;
 
     integer s;
     always @(*) begin
+        release_run = 1'b0;
         for (s = 0; s < NUM_SLOTS; s = s + 1) begin
-            act[s] = ACT_NONE;
             case (state_reg[s])
-                S_LOOKUP: act[s] = aborting ? ACT_CREL : ACT_LOOKUP;
-                S_OPQ: act[s] = aborting ? (write_reg[s] ? ACT_UNLOCK : ACT_DROP) : ACT_OPQ;
-                S_HRD: act[s] = aborting ? (write_reg[s] ? ACT_UNLOCK : ACT_DROP) : ACT_HRD;
-                S_ROUT, S_ROUTZ, S_ROUTU, S_ROUTX, S_ROUTF: act[s] = aborting ? ACT_CREL : ACT_ROUT;
-                S_HPREQ: act[s] = aborting ? ACT_CREL : ACT_HP;
-                S_XCHG: act[s] = aborting ? ACT_PAD : ACT_XCHG;
-                S_LOCK: act[s] = aborting ? ACT_PAD : ACT_LOCK;
-                S_MERGEZ: act[s] = aborting ? ACT_UNLOCK : ACT_MERGE;
-                S_HELD: act[s] = aborting ? ACT_UNLOCK : ACT_HELD;
-                S_UNLOCK: act[s] = ACT_UNLOCK;
-                S_CREL: act[s] = ACT_CREL;
-                default: act[s] = ACT_NONE;
+                S_LOOKUP: act_run[s] = ACT_LOOKUP;
+                S_OPQ: act_run[s] = ACT_OPQ;
+                S_HRD: act_run[s] = ACT_HRD;
+                S_ROUT, S_ROUTZ, S_ROUTU, S_ROUTX, S_ROUTF: act_run[s] = ACT_ROUT;
+                S_HPREQ: act_run[s] = ACT_HP;
+                S_XCHG: act_run[s] = ACT_XCHG;
+                S_LOCK: act_run[s] = ACT_LOCK;
+                S_MERGEZ: act_run[s] = ACT_MERGE;
+                S_HELD: act_run[s] = ACT_HELD;
+                S_UNLOCK: act_run[s] = ACT_UNLOCK;
+                S_CREL: act_run[s] = ACT_CREL;
+                default: act_run[s] = ACT_NONE;
             endcase
-            case (act[s])
-                ACT_LOOKUP, ACT_HELD, ACT_UNLOCK: act_ok[s] = free_hm;
-                ACT_XCHG, ACT_LOCK: act_ok[s] = free_hm && free_lock;
-                ACT_OPQ: act_ok[s] = free_opq;
-                ACT_HRD: act_ok[s] = free_hrd;
-                ACT_ROUT: act_ok[s] = free_rout;
-                ACT_HP: act_ok[s] = free_hp;
-                ACT_MERGE: act_ok[s] = free_merge;
-                ACT_PAD: act_ok[s] = free_pad;
-                ACT_CREL, ACT_DROP: act_ok[s] = 1'b1;
-                default: act_ok[s] = 1'b0;
+            case (state_reg[s])
+                S_LOOKUP, S_HPREQ, S_CREL: act_abort[s] = ACT_CREL;
+                S_ROUT, S_ROUTZ, S_ROUTU, S_ROUTX, S_ROUTF: act_abort[s] = ACT_CREL;
+                S_OPQ, S_HRD: act_abort[s] = write_reg[s] ? ACT_UNLOCK : ACT_DROP;
+                S_XCHG, S_LOCK: act_abort[s] = ACT_PAD;
+                S_MERGEZ, S_HELD, S_UNLOCK: act_abort[s] = ACT_UNLOCK;
+                default: act_abort[s] = ACT_NONE;
+            endcase
+            if (act_run[s] == ACT_HELD || act_run[s] == ACT_UNLOCK) begin
+                release_run = 1'b1;
+            end
+        end
+        for (s = 0; s < NUM_SLOTS; s = s + 1) begin
+            case (act_run[s])
+                ACT_HELD, ACT_UNLOCK: ok_run[s] = free_hm;
+                ACT_LOOKUP: ok_run[s] = free_hm && free_entry && !release_run;
+                ACT_XCHG, ACT_LOCK: ok_run[s] = free_hm && free_entry && free_lock && !release_run;
+                ACT_OPQ: ok_run[s] = free_opq;
+                ACT_HRD: ok_run[s] = free_hrd;
+                ACT_ROUT: ok_run[s] = free_rout;
+                ACT_HP: ok_run[s] = free_hp;
+                ACT_MERGE: ok_run[s] = free_merge;
+                ACT_CREL: ok_run[s] = 1'b1;
+                default: ok_run[s] = 1'b0;
+            endcase
+            case (act_abort[s])
+                ACT_UNLOCK: ok_abort[s] = free_hm;
+                ACT_PAD: ok_abort[s] = free_pad;
+                ACT_CREL, ACT_DROP: ok_abort[s] = 1'b1;
+                default: ok_abort[s] = 1'b0;
             endcase
         end
     end
 
-    wire pick_found;
-    wire [SLOT_W-1:0] pick_slot;
+    // Pick one-hot, round robin from the unit after the last pick. The state update then
+    // needs no index decode, which keeps the pick inside one cycle.
+    reg [NUM_SLOTS-1:0] above_mask;
 
-    rnv_rr_find #(
-        .N    (NUM_SLOTS),
-        .IDX_W(SLOT_W)
-    ) u_pick (
-        .bits (act_ok),
-        .last (last_pick_reg),
-        .found(pick_found),
-        .index(pick_slot)
-    );
+    integer a;
+    always @(*) begin
+        for (a = 0; a < NUM_SLOTS; a = a + 1) begin
+            above_mask[a] = (a[SLOT_W-1:0] > last_pick_reg);
+        end
+    end
+
+    wire [NUM_SLOTS-1:0] run_above = ok_run & above_mask;
+    wire [NUM_SLOTS-1:0] abort_above = ok_abort & above_mask;
+    wire [NUM_SLOTS-1:0] run_low = (run_above != {NUM_SLOTS{1'b0}}) ? run_above : ok_run;
+    wire [NUM_SLOTS-1:0] abort_low = (abort_above != {NUM_SLOTS{1'b0}}) ? abort_above : ok_abort;
+    reg [NUM_SLOTS-1:0] grant_run;
+    reg [NUM_SLOTS-1:0] grant_abort;
+    reg below_run;
+    reg below_abort;
+
+    // Keep the lowest set bit as OR terms rather than x & -x, so no carry chain is built
+    integer g;
+    always @(*) begin
+        below_run   = 1'b0;
+        below_abort = 1'b0;
+        for (g = 0; g < NUM_SLOTS; g = g + 1) begin
+            grant_run[g]   = run_low[g] && !below_run;
+            grant_abort[g] = abort_low[g] && !below_abort;
+            below_run      = below_run || run_low[g];
+            below_abort    = below_abort || abort_low[g];
+        end
+    end
+    wire [NUM_SLOTS-1:0] grant = aborting ? grant_abort : grant_run;
+    wire pick_found = aborting ? (ok_abort != {NUM_SLOTS{1'b0}}) : (ok_run != {NUM_SLOTS{1'b0}});
+
+    // Encode the grant and select the granted unit's action and next state
+    reg [SLOT_W-1:0] pick_slot;
+    reg [3:0] pick_slot_act;
+    reg [NUM_SLOTS-1:0] grant_drop;
+    reg [TAG_W-1:0] grant_tag;
+    reg [ST_W-1:0] grant_state;
+    reg [CHUNK_W-1:0] grant_chunk;
+    reg [1:0] grant_status;
+    reg grant_write;
+
+    integer e;
+    always @(*) begin
+        pick_slot     = {SLOT_W{1'b0}};
+        pick_slot_act = ACT_NONE;
+        grant_tag     = {TAG_W{1'b0}};
+        grant_state   = {ST_W{1'b0}};
+        grant_chunk   = {CHUNK_W{1'b0}};
+        grant_status  = 2'b00;
+        grant_write   = 1'b0;
+        for (e = 0; e < NUM_SLOTS; e = e + 1) begin
+            pick_slot     = pick_slot | ({SLOT_W{grant[e]}} & e[SLOT_W-1:0]);
+            pick_slot_act = pick_slot_act | ({4{grant[e]}} & (aborting ? act_abort[e] : act_run[e]));
+            grant_tag     = grant_tag | ({TAG_W{grant[e]}} & tag_reg[e]);
+            grant_state   = grant_state | ({ST_W{grant[e]}} & state_reg[e]);
+            grant_chunk   = grant_chunk | ({CHUNK_W{grant[e]}} & chunk_reg[e]);
+            grant_status  = grant_status | ({2{grant[e]}} & status_reg[e]);
+            grant_write   = grant_write | (grant[e] & write_reg[e]);
+            grant_drop[e] = grant[e] && (state_reg[e] == S_OPQ || state_reg[e] == S_HRD);
+        end
+    end
 
     // A hit goes to M2H for a Read, or fills a partial Write; during an abort a Read's hit
     // still runs a one-sector fill into the unit's own slot, because that is what drops the pin.
@@ -422,30 +518,41 @@ module rnv_ftl_cmd_units (
     wire hit_ok = hit_valid && ((hit_write || aborting) ? free_merge : free_rout);
     wire pick_hit = open && !ctx_busy && hit_ok;
     wire pick_unit = open && !ctx_busy && !hit_ok && pick_found;
-    wire [3:0] pick_act = pick_hit ? ((hit_write || aborting) ? ACT_MERGE : ACT_ROUT) : act[pick_slot];
+    wire [3:0] pick_act = pick_hit ? ((hit_write || aborting) ? ACT_MERGE : ACT_ROUT) : pick_slot_act;
     wire [SLOT_W-1:0] picked = pick_hit ? hit_slot : pick_slot;
     wire pick = pick_hit || pick_unit;
 
     assign hit_pop = pick_hit;
     assign ctx_rd_valid = pick;
-    assign ctx_rd_tag = tag_reg[picked];
+    assign ctx_rd_tag = pick_hit ? tag_reg[hit_slot] : grant_tag;
 
-    // State after the pick
-    reg [ST_W-1:0] pick_next;
+    // State after the pick, for the hit and for every unit
+    function [ST_W-1:0] next_state;
+        input [3:0] action;
+        begin
+            case (action)
+                ACT_LOOKUP: next_state = W_LOOKUP;
+                ACT_OPQ: next_state = W_OPQ;
+                ACT_HRD: next_state = W_HRD;
+                ACT_HP: next_state = W_HP;
+                ACT_XCHG: next_state = W_XCHG;
+                ACT_LOCK: next_state = W_LOCK;
+                ACT_MERGE: next_state = W_MERGE;
+                ACT_HELD: next_state = W_HELD;
+                ACT_UNLOCK: next_state = W_UNLOCK;
+                default: next_state = S_FREE;
+            endcase
+        end
+    endfunction
 
+    wire [ST_W-1:0] pick_next = next_state(pick_act);
+    reg [ST_W-1:0] unit_next [0:NUM_SLOTS-1];
+
+    integer n;
     always @(*) begin
-        case (pick_act)
-            ACT_LOOKUP: pick_next = W_LOOKUP;
-            ACT_OPQ: pick_next = W_OPQ;
-            ACT_HRD: pick_next = W_HRD;
-            ACT_HP: pick_next = W_HP;
-            ACT_XCHG: pick_next = W_XCHG;
-            ACT_LOCK: pick_next = W_LOCK;
-            ACT_MERGE: pick_next = W_MERGE;
-            ACT_HELD: pick_next = W_HELD;
-            ACT_UNLOCK: pick_next = W_UNLOCK;
-            default: pick_next = S_FREE;
-        endcase
+        for (n = 0; n < NUM_SLOTS; n = n + 1) begin
+            unit_next[n] = next_state(aborting ? act_abort[n] : act_run[n]);
+        end
     end
 
     always @(posedge clk) begin
@@ -458,14 +565,32 @@ module rnv_ftl_cmd_units (
                 last_pick_reg <= pick_slot;
             end
         end
+        if (rst) begin
+            s1_hm_reg    <= 1'b0;
+            s1_hp_reg    <= 1'b0;
+            s1_opq_reg   <= 1'b0;
+            s1_hrd_reg   <= 1'b0;
+            s1_rout_reg  <= 1'b0;
+            s1_merge_reg <= 1'b0;
+            s1_pad_reg   <= 1'b0;
+        end else begin
+            s1_hm_reg    <= pick && (pick_act == ACT_LOOKUP || pick_act == ACT_XCHG || pick_act == ACT_LOCK ||
+                                     pick_act == ACT_HELD || pick_act == ACT_UNLOCK);
+            s1_hp_reg    <= pick && (pick_act == ACT_HP);
+            s1_opq_reg   <= pick && (pick_act == ACT_OPQ);
+            s1_hrd_reg   <= pick && (pick_act == ACT_HRD);
+            s1_rout_reg  <= pick && (pick_act == ACT_ROUT);
+            s1_merge_reg <= pick && (pick_act == ACT_MERGE);
+            s1_pad_reg   <= pick && (pick_act == ACT_PAD);
+        end
         s1_act_reg    <= pick_act;
         s1_slot_reg   <= picked;
         s1_hit_reg    <= hit_source;
-        s1_state_reg  <= state_reg[picked];
-        s1_tag_reg    <= tag_reg[picked];
-        s1_chunk_reg  <= chunk_reg[picked];
-        s1_write_reg  <= write_reg[picked];
-        s1_status_reg <= status_reg[picked];
+        s1_state_reg  <= pick_hit ? state_reg[hit_slot] : grant_state;
+        s1_tag_reg    <= ctx_rd_tag;
+        s1_chunk_reg  <= pick_hit ? chunk_reg[hit_slot] : grant_chunk;
+        s1_write_reg  <= pick_hit ? hit_write : grant_write;
+        s1_status_reg <= pick_hit ? status_reg[hit_slot] : grant_status;
     end
 
     // Unit payloads: new PPN from hp, old entry from a lookup
@@ -720,11 +845,6 @@ module rnv_ftl_cmd_units (
                 partial_reg[hin_slot] <= chk_partial;
             end
 
-            // Move the picked unit on
-            if (pick) begin
-                state_reg[picked] <= pick_next;
-            end
-
             // Lookup and exchange answers
             if (hm_rsp_valid) begin
                 case (rsp_state)
@@ -789,6 +909,17 @@ module rnv_ftl_cmd_units (
             if (merge_done_valid) begin
                 state_reg[merge_done_slot] <= write_reg[merge_done_slot] ? S_HELD : S_CREL;
             end
+
+            // Move the picked unit on. A picked unit waits for no answer, so no update above
+            // names it, and the pick goes last to keep it nearest the register.
+            if (pick_hit) begin
+                state_reg[hit_slot] <= pick_next;
+            end
+            for (u = 0; u < NUM_SLOTS; u = u + 1) begin
+                if (pick_unit && grant[u]) begin
+                    state_reg[u] <= unit_next[u];
+                end
+            end
         end
     end
 
@@ -796,6 +927,8 @@ module rnv_ftl_cmd_units (
 
     wire lock_inc = s1_valid_reg && (s1_act_reg == ACT_LOCK || s1_act_reg == ACT_XCHG);
     wire lock_dec = hm_rsp_valid && ((rsp_state == W_XCHG) || (rsp_state == W_HELD) || (rsp_state == W_UNLOCK));
+    wire lookup_inc = s1_valid_reg && (s1_act_reg == ACT_LOOKUP);
+    wire lookup_dec = hm_rsp_valid && (rsp_state == W_LOOKUP);
     wire pin_inc = s1_valid_reg && (s1_act_reg == ACT_OPQ);
     wire pin_dec_miss = opq_rsp_valid && !opq_rsp_hit;
     wire pin_dec_rout = rout_pop && rout_out[TAG_W+2];
@@ -803,14 +936,16 @@ module rnv_ftl_cmd_units (
 
     always @(posedge clk) begin
         if (rst) begin
-            locks_reg <= {LOCK_W{1'b0}};
-            pins_reg  <= {PIN_W{1'b0}};
+            locks_reg   <= {LOCK_W{1'b0}};
+            lookups_reg <= {ENTRY_W{1'b0}};
+            pins_reg    <= {PIN_W{1'b0}};
         end else begin
-            locks_reg <= locks_reg + (lock_inc ? LOCK_ONE : {LOCK_W{1'b0}}) - (lock_dec ? LOCK_ONE : {LOCK_W{1'b0}});
-            pins_reg  <= pins_reg + (pin_inc ? PIN_ONE : {PIN_W{1'b0}}) -
-                         (pin_dec_miss ? PIN_ONE : {PIN_W{1'b0}}) -
-                         (pin_dec_rout ? PIN_ONE : {PIN_W{1'b0}}) -
-                         (pin_dec_merge ? PIN_ONE : {PIN_W{1'b0}});
+            locks_reg   <= locks_reg + (lock_inc ? LOCK_ONE : {LOCK_W{1'b0}}) - (lock_dec ? LOCK_ONE : {LOCK_W{1'b0}});
+            lookups_reg <= lookups_reg + {{(ENTRY_W - 1) {1'b0}}, lookup_inc} - {{(ENTRY_W - 1) {1'b0}}, lookup_dec};
+            pins_reg    <= pins_reg + (pin_inc ? PIN_ONE : {PIN_W{1'b0}}) -
+                           (pin_dec_miss ? PIN_ONE : {PIN_W{1'b0}}) -
+                           (pin_dec_rout ? PIN_ONE : {PIN_W{1'b0}}) -
+                           (pin_dec_merge ? PIN_ONE : {PIN_W{1'b0}});
         end
     end
 
@@ -820,8 +955,7 @@ module rnv_ftl_cmd_units (
     wire retire_hm = hm_rsp_valid && hm_is_lookup && (map_fatal || hm_reserved);
     wire retire_opq = opq_rsp_valid && opq_rsp_hit;
     wire retire_hrd = hrd_rsp_valid;
-    wire retire_drop = pick_unit && (state_reg[pick_slot] == S_OPQ || state_reg[pick_slot] == S_HRD) &&
-                       (pick_act == ACT_DROP || pick_act == ACT_UNLOCK);
+    wire retire_drop = pick_unit && aborting && (grant_drop != {NUM_SLOTS{1'b0}});
     wire retire_hm_epoch = epoch_reg[rsp_slot];
     wire retire_opq_epoch = epoch_reg[opq_out_slot];
     wire retire_hrd_epoch = epoch_reg[hrd_rsp_slot];

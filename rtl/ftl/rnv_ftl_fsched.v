@@ -162,7 +162,8 @@ module rnv_ftl_fsched (
     localparam PROG_LOG = 3;
     localparam PROG_MAX = 1 << PROG_LOG;
 
-    // Gate outputs with the reset itself, because the registers clear a cycle later
+    // Gate outputs with the reset itself, because the registers clear a cycle later.
+    // Internal steps use live_reg alone, so rst reaches the table only as its synchronous reset.
     reg  live_reg;
     wire live = live_reg && !rst;
 
@@ -244,7 +245,7 @@ module rnv_ftl_fsched (
         .index(free_id)
     );
 
-    wire accept_open = live && free_found;
+    wire accept_open = live_reg && free_found;
 
     rnv_rr_arb #(
         .N    (NUM_PORTS),
@@ -259,10 +260,10 @@ module rnv_ftl_fsched (
         .grant_valid(port_grant_any)
     );
 
-    assign hrd_req_ready = port_grant[PORT_HRD];
-    assign mrd_req_ready = port_grant[PORT_MRD];
-    assign pg_req_ready  = port_grant[PORT_PG];
-    assign gop_req_ready = port_grant[PORT_GOP];
+    assign hrd_req_ready = port_grant[PORT_HRD] && live;
+    assign mrd_req_ready = port_grant[PORT_MRD] && live;
+    assign pg_req_ready  = port_grant[PORT_PG] && live;
+    assign gop_req_ready = port_grant[PORT_GOP] && live;
 
     wire accept = port_grant_any;
 
@@ -313,32 +314,43 @@ module rnv_ftl_fsched (
     end
 
     wire [DIE_W-1:0] acc_die = acc_page[DIE_W-1:0];
-    wire [PORT_W-1:0] acc_port = port_grant_index;
 
-    // Find the newest waiting operation of the same die and port
-    wire [NUM_OPS-1:0] chain_match;
-    wire chain_found;
-    wire [ID_W-1:0] chain_id;
+    // Find the newest waiting operation of the same die, for every port at once, so the
+    // arbitration result only selects an answer at the end of the path
+    wire [DIE_W-1:0] port_die[0:NUM_PORTS-1];
+    wire [NUM_PORTS-1:0] port_chain_found;
+    wire [ID_W-1:0] port_chain_id[0:NUM_PORTS-1];
+
+    assign port_die[PORT_HRD] = hrd_req_page[DIE_W-1:0];
+    assign port_die[PORT_MRD] = mrd_req_ppn[`RNV_FTL_UNIT_W+:DIE_W];
+    assign port_die[PORT_PG]  = pg_req_page[DIE_W-1:0];
+    assign port_die[PORT_GOP] = gop_req_page[DIE_W-1:0];
 
     genvar g;
+    genvar q;
     generate
-        for (g = 0; g < NUM_OPS; g = g + 1) begin : g_chain
-            assign chain_match[g] = op_valid_reg[g] && !op_issued_reg[g] && op_tail_reg[g]
-                                 && (op_die_reg[g] == acc_die)
-                                 && (port_of(
-                op_kind_reg[g]
-            ) == acc_port);
+        for (q = 0; q < NUM_PORTS; q = q + 1) begin : g_port_chain
+            localparam [PORT_W-1:0] PORT_ID = q;
+            wire [NUM_OPS-1:0] match;
+
+            for (g = 0; g < NUM_OPS; g = g + 1) begin : g_chain
+                assign match[g] = op_valid_reg[g] && !op_issued_reg[g] && op_tail_reg[g]
+                               && (op_die_reg[g] == port_die[q]) && (port_of(op_kind_reg[g]) == PORT_ID);
+            end
+
+            rnv_find #(
+                .N    (NUM_OPS),
+                .IDX_W(ID_W)
+            ) u_chain (
+                .bits (match),
+                .found(port_chain_found[q]),
+                .index(port_chain_id[q])
+            );
         end
     endgenerate
 
-    rnv_find #(
-        .N    (NUM_OPS),
-        .IDX_W(ID_W)
-    ) u_chain (
-        .bits (chain_match),
-        .found(chain_found),
-        .index(chain_id)
-    );
+    wire chain_found = port_chain_found[port_grant_index];
+    wire [ID_W-1:0] chain_id = port_chain_id[port_grant_index];
 
     // Dies with room, and dies draining for an erase
     reg [NUM_DIES-1:0] die_room;
@@ -430,13 +442,13 @@ module rnv_ftl_fsched (
     wire [1:0] cmdq_count;
     wire cmd_room = ({1'b0, cmdq_count} + {2'b00, pick_pending_reg}) < 3'd2;
 
-    wire done_fire = s_flash_done_valid && s_flash_done_ready;
+    wire done_fire = s_flash_done_valid && live_reg;
     wire [KIND_W-1:0] done_kind = op_kind_reg[s_flash_done_id];
     wire done_pg = (done_kind == KIND_PHOST) || (done_kind == KIND_PGC);
 
     assign ram_rd_done = done_fire && done_pg;
     assign ram_rd_read = !ram_rd_done && read_look_req;
-    wire pick_fire = live && pick_found && !pick_hold_reg && cmd_room && !ram_rd_done && !read_look_req;
+    wire pick_fire = live_reg && pick_found && !pick_hold_reg && cmd_room && !ram_rd_done && !read_look_req;
     assign ram_rd_issue = pick_fire;
     assign ram_rd_prog = !ram_rd_done && !read_look_req && !pick_fire && prog_look_req;
     assign ram_rd_id = ram_rd_done ? s_flash_done_id

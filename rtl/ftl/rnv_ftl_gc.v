@@ -288,7 +288,7 @@ module rnv_ftl_gc (
 
     // Lanes
     wire lanes_idle;
-    wire lanes_ready;
+    wire [`RNV_FTL_UNITS_PER_PAGE-1:0] lanes_ready;
     wire lane_free;
     wire [`RNV_FTL_UNITS_PER_PAGE*`RNV_FTL_SLOT_W-1:0] lane_slots;
     wire handed;
@@ -302,17 +302,32 @@ module rnv_ftl_gc (
     wire abandon = (state_reg == C_DRAIN) && !gop_valid_reg;
     reg [PAGE_W-1:0] issue_page;
     reg [DIE_W-1:0] issue_die;
-    wire [`RNV_FTL_PPAGE_W-1:0] read_page = {vic_sb_reg, issue_page, issue_die};
-    wire [`RNV_FTL_PPAGE_W-1:0] lane_page = {vic_sb_reg, page_reg, die_reg};
+    // A page is read in one or two parts: the lanes ready first, then the rest
+    reg [`RNV_FTL_UNITS_PER_PAGE-1:0] left_reg;
+    reg [`RNV_FTL_UNITS_PER_PAGE-1:0] read_units_reg;
+    wire page_open = (left_reg != {`RNV_FTL_UNITS_PER_PAGE{1'b0}});
+    wire [`RNV_FTL_PPAGE_W-1:0] read_page = page_open ? {vic_sb_reg, page_reg, die_reg}
+                                                      : {vic_sb_reg, issue_page, issue_die};
+    wire [`RNV_FTL_UNITS_PER_PAGE-1:0] ready_left = lanes_ready & left_reg;
+    wire [2:0] ready_count = {2'b00, lanes_ready[0]} + {2'b00, lanes_ready[1]}
+                           + {2'b00, lanes_ready[2]} + {2'b00, lanes_ready[3]};
+    wire read_ok = page_open ? (ready_left == left_reg) : (ready_count >= 3'd2);
+    wire [`RNV_FTL_UNITS_PER_PAGE-1:0] read_units = page_open ? left_reg : lanes_ready;
+    wire [`RNV_FTL_UNITS_PER_PAGE*`RNV_FTL_SLOT_W-1:0] read_slot_mask = {
+        {`RNV_FTL_SLOT_W{read_units_reg[3]}},
+        {`RNV_FTL_SLOT_W{read_units_reg[2]}},
+        {`RNV_FTL_SLOT_W{read_units_reg[1]}},
+        {`RNV_FTL_SLOT_W{read_units_reg[0]}}
+    };
 
     rnv_ftl_gc_units u_units (
         .clk           (clk),
         .rst           (rst),
         .map_fatal     (map_fatal),
-        .lane_page     (lane_page),
+        .lane_page     (read_page),
         .assign_valid  (gsl_rsp_valid && !raw_mode),
         .assign_slot   (gsl_rsp_slot),
-        .read_issue    (read_issue),
+        .read_issue    ({`RNV_FTL_UNITS_PER_PAGE{read_issue}} & read_units_reg),
         .abandon       (abandon),
         .lanes_idle    (lanes_idle),
         .lanes_ready   (lanes_ready),
@@ -472,13 +487,13 @@ module rnv_ftl_gc (
         .index(fail_die)
     );
 
-    // The cursor names the page of the last read, which the lanes are working on.
+    // The cursor names the page of the last read; each lane keeps the page of its own unit.
     // Work out the next read one cycle ahead, because no read issues in the cycle after the last one.
     always @(posedge clk) begin
         issue_page <= (first_reg || die_next_found) ? page_reg : page_reg + 1'b1;
         issue_die  <= first_reg ? die_reg : (die_next_found ? die_next : die_first);
     end
-    wire scan_end = !die_first_found || (!first_reg && !die_next_found && (page_reg == cfg_last_page));
+    wire scan_end = !die_first_found || (!page_open && !first_reg && !die_next_found && (page_reg == cfg_last_page));
     wire start_ok = cfg_enable && !cfg_pause && !map_fatal && (retry_reg == 8'd0) && (run_reg || named_pending_reg);
     wire gfl_free = !gfl_valid_reg && !gfl_wait_reg;
     wire evt_efail = (state_reg == C_EFAIL) && fail_found;
@@ -517,6 +532,8 @@ module rnv_ftl_gc (
             die_reg             <= {DIE_W{1'b0}};
             first_reg           <= 1'b0;
             cap_step_reg        <= 1'b0;
+            left_reg            <= {`RNV_FTL_UNITS_PER_PAGE{1'b0}};
+            read_units_reg      <= {`RNV_FTL_UNITS_PER_PAGE{1'b0}};
             vic_valid_reg       <= 1'b0;
             gsl_valid_reg       <= 1'b0;
             gsl_out_reg         <= 1'b0;
@@ -610,9 +627,14 @@ module rnv_ftl_gc (
 
             // Flash operation transfers and erase ends
             if (read_issue) begin
-                page_reg  <= issue_page;
-                die_reg   <= issue_die;
-                first_reg <= 1'b0;
+                if (!page_open) begin
+                    page_reg  <= issue_page;
+                    die_reg   <= issue_die;
+                    first_reg <= 1'b0;
+                    left_reg  <= ~read_units_reg;
+                end else begin
+                    left_reg <= left_reg & ~read_units_reg;
+                end
             end
             if (gop_fire) begin
                 gop_valid_reg <= 1'b0;
@@ -725,6 +747,7 @@ module rnv_ftl_gc (
                         invalid_reg <= invalid_reg - vic_vpc_reg;
                         die_reg     <= die_first;
                         first_reg   <= 1'b1;
+                        left_reg    <= {`RNV_FTL_UNITS_PER_PAGE{1'b0}};
                         state_reg   <= C_SCAN;
                         if ((vic_vpc_reg >= invalid_reg) && at_reserve && !read_only_reg) begin
                             read_only_reg <= 1'b1;
@@ -740,8 +763,9 @@ module rnv_ftl_gc (
                         if (!gsl_valid_reg && !gsl_out_reg && lane_free) begin
                             gsl_valid_reg <= 1'b1;
                         end
-                        if (!gop_valid_reg && lanes_ready) begin
-                            gop_valid_reg <= 1'b1;
+                        if (!gop_valid_reg && read_ok) begin
+                            gop_valid_reg  <= 1'b1;
+                            read_units_reg <= read_units;
                         end
                     end
                 end
@@ -906,9 +930,9 @@ module rnv_ftl_gc (
     assign gop_req_page  = raw_mode ? gcop_req_page :
         (gop_erase_reg ? {vic_sb_reg, {PAGE_W{1'b0}}, erase_die} : read_page);
     assign gop_req_units = raw_mode ? gcop_req_units :
-        (gop_erase_reg ? {`RNV_FTL_UNITS_PER_PAGE{1'b0}} : {`RNV_FTL_UNITS_PER_PAGE{1'b1}});
+        (gop_erase_reg ? {`RNV_FTL_UNITS_PER_PAGE{1'b0}} : read_units_reg);
     assign gop_req_slots = raw_mode ? raw_slots :
-        (gop_erase_reg ? {(`RNV_FTL_UNITS_PER_PAGE * `RNV_FTL_SLOT_W) {1'b0}} : lane_slots);
+        (gop_erase_reg ? {(`RNV_FTL_UNITS_PER_PAGE * `RNV_FTL_SLOT_W) {1'b0}} : lane_slots & read_slot_mask);
     assign gop_req_name = raw_mode ? gcop_req_name : 32'b0;
 
     assign gsl_req_valid = (live && gsl_valid_reg) || raw_slot_req;

@@ -10,10 +10,10 @@ module rnv_ftl_gc_units (
     input  wire [                       `RNV_FTL_PPAGE_W-1:0] lane_page,
     input  wire                                               assign_valid,
     input  wire [                        `RNV_FTL_SLOT_W-1:0] assign_slot,
-    input  wire                                               read_issue,
+    input  wire [                `RNV_FTL_UNITS_PER_PAGE-1:0] read_issue,
     input  wire                                               abandon,
     output wire                                               lanes_idle,
-    output wire                                               lanes_ready,
+    output wire [                `RNV_FTL_UNITS_PER_PAGE-1:0] lanes_ready,
     output wire                                               lane_free,
     output wire [`RNV_FTL_UNITS_PER_PAGE*`RNV_FTL_SLOT_W-1:0] lane_slots,
     output wire                                               handed,
@@ -182,6 +182,19 @@ module rnv_ftl_gc_units (
         .index(evt_index)
     );
 
+    // Keep the page each lane read, because the next page's read can start before every lane is done
+    localparam PPAGE_W = `RNV_FTL_PPAGE_W;
+    reg [PPAGE_W-1:0] page_of_reg[0:LANES-1];
+    integer k;
+
+    always @(posedge clk) begin
+        for (k = 0; k < LANES; k = k + 1) begin
+            if (read_issue[k]) begin
+                page_of_reg[k] <= lane_page;
+            end
+        end
+    end
+
     // Lanes
     wire gm_id_ours = (gm_rsp_id[`RNV_FTL_MOP_ID_W-1:IDX_W] == {(`RNV_FTL_MOP_ID_W - IDX_W) {1'b0}});
     wire gm_fire = gm_busy_reg && gm_req_ready;
@@ -196,11 +209,11 @@ module rnv_ftl_gc_units (
             rnv_ftl_gc_lane u_lane (
                 .clk           (clk),
                 .rst           (rst),
-                .unit_ppn      ({lane_page, LANE}),
+                .unit_ppn      ({page_of_reg[i], LANE}),
                 .map_fatal     (map_fatal),
                 .assign_valid  (assign_valid && idle_found && (idle_index == LANE)),
                 .assign_slot   (assign_slot),
-                .read_issue    (read_issue),
+                .read_issue    (read_issue[i]),
                 .abandon       (abandon),
                 .lane_idle     (idle[i]),
                 .lane_ready    (ready[i]),
@@ -293,7 +306,7 @@ module rnv_ftl_gc_units (
     assign gm_req_op      = gm_op_of[gm_sel_reg];
     assign gm_req_lpn     = gm_lpn_of[gm_sel_reg];
     assign gm_req_new     = gm_new_of[gm_sel_reg];
-    assign gm_req_cmp     = {{(ENTRY_W - PPN_W) {1'b0}}, lane_page, gm_sel_reg};
+    assign gm_req_cmp     = {{(ENTRY_W - PPN_W) {1'b0}}, page_of_reg[gm_sel_reg], gm_sel_reg};
     assign gm_req_id      = {{(`RNV_FTL_MOP_ID_W - IDX_W) {1'b0}}, gm_sel_reg};
 
     assign gp_req_valid   = live && gp_busy_reg;
@@ -307,7 +320,7 @@ module rnv_ftl_gc_units (
     assign gseg_req_valid = live && gseg_busy_reg;
     assign gseg_req_slot  = slot_of[gseg_sel_reg];
     assign gseg_req_seg   = gseg_seg_of[gseg_sel_reg];
-    assign gseg_req_ppn   = {lane_page, gseg_sel_reg};
+    assign gseg_req_ppn   = {page_of_reg[gseg_sel_reg], gseg_sel_reg};
     assign gseg_req_lost  = gseg_lost_all[gseg_sel_reg];
 
     assign grel_valid     = live && grel_valid_reg;
@@ -318,7 +331,7 @@ module rnv_ftl_gc_units (
     assign lane_evt_value = evt_value_of[evt_index];
 
     assign lanes_idle     = (idle == {LANES{1'b1}});
-    assign lanes_ready    = (ready == {LANES{1'b1}});
+    assign lanes_ready    = ready;
     assign lane_free      = idle_found;
     assign lane_slots     = {slot_of[3], slot_of[2], slot_of[1], slot_of[0]};
     assign handed         = pos_valid_reg;

@@ -454,24 +454,25 @@ module rnv_ftl_map (
 
     // Write returned fields, or else a label
     always @(*) begin
+        // The fields do not overlap, so only the mask follows the read response
         ram_b_wr_en   = 1'b0;
         ram_b_wr_op   = label_op_reg;
         ram_b_wr_data = {DATA_W{1'b0}};
         ram_b_wr_mask = {DATA_W{1'b0}};
+        ram_b_wr_data[B_FRAME_LSB+:FRAME_W] = r_dir_word[FRAME_W-1:0];
+        ram_b_wr_data[B_OLD_LSB+:ENTRY_W]   = r_ent_word;
+        ram_b_wr_data[B_ID_LSB+:ID_W]       = label_id_reg;
         if (r_to_op) begin
             ram_b_wr_en = 1'b1;
             ram_b_wr_op = r_op;
             if (r_dir) begin
-                ram_b_wr_data[B_FRAME_LSB+:FRAME_W] = r_dir_word[FRAME_W-1:0];
                 ram_b_wr_mask[B_FRAME_LSB+:FRAME_W] = {FRAME_W{1'b1}};
             end else begin
-                ram_b_wr_data[B_OLD_LSB+:ENTRY_W] = r_ent_word;
                 ram_b_wr_mask[B_OLD_LSB+:ENTRY_W] = {ENTRY_W{1'b1}};
             end
         end else if (label_valid_reg) begin
-            ram_b_wr_en                    = 1'b1;
-            ram_b_wr_data[B_ID_LSB+:ID_W]  = label_id_reg;
-            ram_b_wr_mask[B_ID_LSB+:ID_W]  = {ID_W{1'b1}};
+            ram_b_wr_en                   = 1'b1;
+            ram_b_wr_mask[B_ID_LSB+:ID_W] = {ID_W{1'b1}};
         end
     end
 
@@ -913,9 +914,12 @@ module rnv_ftl_map (
     // Responses, sequence numbers and VPC changes
     // ------------------------------------------------------------------
 
+    // Add both steps ahead and select late, because the write decode arrives late in the cycle
     wire wrote_ppn = rsp_go && stage_ok && stage_new_ppn && !fatal;
-    wire [SEQ_W-1:0] seq_now  = seq_reg + {{(SEQ_W - 1) {1'b0}}, seq_take};
-    wire [1:0]       seq_step = {1'b0, seq_take} + {1'b0, wrote_ppn};
+    wire [SEQ_W-1:0] seq_plus_one = seq_reg + {{(SEQ_W - 1) {1'b0}}, 1'b1};
+    wire [SEQ_W-1:0] seq_plus_two = seq_reg + {{(SEQ_W - 2) {1'b0}}, 2'd2};
+    wire [SEQ_W-1:0] seq_now  = seq_take ? seq_plus_one : seq_reg;
+    wire [SEQ_W-1:0] seq_after = wrote_ppn ? (seq_take ? seq_plus_two : seq_plus_one) : seq_now;
 
     always @(posedge clk) begin
         if (rst) begin
@@ -923,7 +927,7 @@ module rnv_ftl_map (
         end else if (cfg_seq_load) begin
             seq_reg <= cfg_seq_value;
         end else begin
-            seq_reg <= seq_reg + {{(SEQ_W - 2) {1'b0}}, seq_step};
+            seq_reg <= seq_after;
         end
     end
 

@@ -94,6 +94,7 @@ module rnv_ftl_map_port (
     localparam PAGE_W   = `RNV_FTL_MAP_PAGE_W;
     localparam FRAME_W  = `RNV_FTL_FRAME_W;
     localparam OFFSET_W = 24;
+    localparam LOW_W    = OFFSET_W - 12;
 
     // Regions of a map cache address in bits 63:62, offset in bits 23:0
     localparam [1:0] REGION_DIR  = 2'd0;
@@ -119,6 +120,10 @@ module rnv_ftl_map_port (
 
     // Map cache work, raw moves and fatal state
     reg                           mcm_busy_reg;
+    reg                           mcm_held_reg;
+    reg [LOW_W-1:0]               mcm_low_reg;
+    reg                           mcm_carry_reg;
+    reg [1:0]                     held_region_reg;
     reg                           mcm_rsp_valid_reg;
     reg [DATA_W-1:0]              mcm_rsp_data_reg;
     reg                           bulk_mcm_reg;
@@ -164,7 +169,7 @@ module rnv_ftl_map_port (
     wire mcm_read  = (mcm_req_cmd == `RNV_FTL_MCM_READ);
     wire mcm_write = (mcm_req_cmd == `RNV_FTL_MCM_WRITE);
     wire mcm_move  = !mcm_read && !mcm_write;
-    wire mcm_free  = mcm_req_valid && !mcm_busy_reg;
+    wire mcm_free  = mcm_req_valid && mcm_held_reg && !mcm_busy_reg;
 
     wire bulk_start_ready;
     wire bulk_done;
@@ -206,9 +211,32 @@ module rnv_ftl_map_port (
     wire [PAGE_W-1:0] entry_page = cfg_frame_base + {{(PAGE_W - FRAME_W) {1'b0}}, stage_frame};
     wire [`RNV_FTL_MAP_ADDR_W-1:0] entry_addr = {entry_page, stage_index[9:1], 3'd0};
     wire [1:0]        mcm_region = mcm_req_addr[`RNV_FTL_MAP_ADDR_W-1:`RNV_FTL_MAP_ADDR_W-2];
-    wire [PAGE_W-1:0] mcm_base   = (mcm_region == REGION_DIR) ? cfg_dir_base
-                                 : ((mcm_region == REGION_FTAB) ? cfg_ftab_base : cfg_frame_base);
-    wire [PAGE_W-1:0] mcm_page   = mcm_base + {{(PAGE_W - OFFSET_W + 12) {1'b0}}, mcm_req_addr[OFFSET_W-1:12]};
+
+    // Add the low page bits a cycle ahead and the carry into the upper bits after it, because
+    // a 52-bit add behind the region decode does not fit one cycle. A request is served once
+    // its payload has been held for a cycle.
+
+    wire [LOW_W-1:0] mcm_base_low = (mcm_region == REGION_DIR) ? cfg_dir_base[LOW_W-1:0]
+                                  : ((mcm_region == REGION_FTAB) ? cfg_ftab_base[LOW_W-1:0]
+                                                                 : cfg_frame_base[LOW_W-1:0]);
+    wire [LOW_W:0] mcm_low_sum = {1'b0, mcm_base_low} + {1'b0, mcm_req_addr[OFFSET_W-1:12]};
+
+    always @(posedge clk) begin
+        if (rst) begin
+            mcm_held_reg <= 1'b0;
+        end else begin
+            mcm_held_reg <= mcm_req_valid && !mcm_req_ready;
+        end
+        mcm_low_reg     <= mcm_low_sum[LOW_W-1:0];
+        mcm_carry_reg   <= mcm_low_sum[LOW_W];
+        held_region_reg <= mcm_region;
+    end
+
+    wire [PAGE_W-LOW_W-1:0] held_base = (held_region_reg == REGION_DIR) ? cfg_dir_base[PAGE_W-1:LOW_W]
+                                      : ((held_region_reg == REGION_FTAB) ? cfg_ftab_base[PAGE_W-1:LOW_W]
+                                                                          : cfg_frame_base[PAGE_W-1:LOW_W]);
+    wire [PAGE_W-LOW_W-1:0] held_high = held_base + {{(PAGE_W - LOW_W - 1) {1'b0}}, mcm_carry_reg};
+    wire [PAGE_W-1:0] mcm_page   = {held_high, mcm_low_reg};
     wire [`RNV_FTL_MAP_ADDR_W-1:0] mcm_addr = {mcm_page, mcm_req_addr[11:3], 3'd0};
 
     // Load the AR channel

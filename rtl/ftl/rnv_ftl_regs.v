@@ -667,6 +667,18 @@ module rnv_ftl_regs (
         end
     end
 
+    // Register the unit pulses first, because their senders gate them with rst,
+    // which would otherwise run down the 48-bit carry chains
+    reg [3:0] unit_pulse_reg;
+
+    always @(posedge clk) begin
+        if (rst) begin
+            unit_pulse_reg <= 4'd0;
+        end else begin
+            unit_pulse_reg <= {cnt_map_unit, cnt_gc_unit, cnt_host_write, cnt_host_read};
+        end
+    end
+
     always @(posedge clk) begin
         if (rst) begin
             cnt_read_reg        <= {UCNT_W{1'b0}};
@@ -678,10 +690,10 @@ module rnv_ftl_regs (
             cnt_erase_fails_reg <= {FCNT_W{1'b0}};
             cnt_uncorr_reg      <= {FCNT_W{1'b0}};
         end else begin
-            cnt_read_reg        <= cnt_read_reg + {{(UCNT_W - 1) {1'b0}}, cnt_host_read};
-            cnt_write_reg       <= cnt_write_reg + {{(UCNT_W - 1) {1'b0}}, cnt_host_write};
-            cnt_gc_reg          <= cnt_gc_reg + {{(UCNT_W - 1) {1'b0}}, cnt_gc_unit};
-            cnt_map_reg         <= cnt_map_reg + {{(UCNT_W - 1) {1'b0}}, cnt_map_unit};
+            cnt_read_reg        <= cnt_read_reg + {{(UCNT_W - 1) {1'b0}}, unit_pulse_reg[0]};
+            cnt_write_reg       <= cnt_write_reg + {{(UCNT_W - 1) {1'b0}}, unit_pulse_reg[1]};
+            cnt_gc_reg          <= cnt_gc_reg + {{(UCNT_W - 1) {1'b0}}, unit_pulse_reg[2]};
+            cnt_map_reg         <= cnt_map_reg + {{(UCNT_W - 1) {1'b0}}, unit_pulse_reg[3]};
             cnt_erases_reg      <= cnt_erases_reg + {{(FCNT_W - 1) {1'b0}}, cnt_erase};
             cnt_prog_fails_reg  <= cnt_prog_fails_reg + {{(FCNT_W - 3) {1'b0}}, evt_prog_fails};
             cnt_erase_fails_reg <= cnt_erase_fails_reg + {{(FCNT_W - 3) {1'b0}}, evt_erase_fails};

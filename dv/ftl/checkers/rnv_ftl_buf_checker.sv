@@ -235,6 +235,10 @@ module rnv_ftl_buf_slots_checker (
     assert property (@(posedge clk) disable iff (rst)
         int'(count_hwrite) + int'(count_hread) + int'(count_gc) + int'(count_raw) <= `RNV_FTL_NUM_SLOTS);
 
+    // Reservations ahead of their packets stay within 8
+    a_reserved_limit :
+    assert property (@(posedge clk) disable iff (rst) int'(reserved_reg) + int'(armed_reg) <= 8);
+
     // A returned reservation is always held, bare or as the offered slot
     a_drop_held :
     assert property (@(posedge clk) disable iff (rst) credit_drop |-> reserved_reg != 0 || offer_valid_reg);

@@ -64,6 +64,7 @@ module rnv_ftl_cmd_checker (
 
     localparam CHK_LIMIT = 8;
     localparam LOCK_LIMIT = 8;
+    localparam ENTRY_LIMIT = `RNV_FTL_MAP_OPS - 2 * `RNV_FTL_MAP_OPS_KEPT;
 
     bit       at_ftl        [0:`RNV_FTL_NUM_TAGS-1];
     bit       op_open       [0:255];
@@ -72,6 +73,7 @@ module rnv_ftl_cmd_checker (
     bit       lock_held     [0:255];
     bit       position_owed [0:`RNV_FTL_NUM_SLOTS-1];
     int       locks;
+    int       entries;
     int       chk_wait;
     bit       chk_open;
     bit       hfl_open;
@@ -99,6 +101,7 @@ module rnv_ftl_cmd_checker (
                 position_owed[s] <= 1'b0;
             end
             locks    <= 0;
+            entries  <= 0;
             chk_wait <= 0;
             chk_open <= 1'b0;
             hfl_open <= 1'b0;
@@ -135,6 +138,8 @@ module rnv_ftl_cmd_checker (
                      int'(hm_rsp_valid && (op_kind[hm_rsp_id] == `RNV_FTL_MOP_EXCHANGE ||
                                            op_kind[hm_rsp_id] == `RNV_FTL_MOP_XCHG_HELD ||
                                            op_kind[hm_rsp_id] == `RNV_FTL_MOP_UNLOCK));
+            entries <= entries + int'(hm_take && !held_op) -
+                       int'(hm_rsp_valid && op_kind[hm_rsp_id] != `RNV_FTL_MOP_LOOKUP_LOCK);
             if (hp_rsp_valid) begin
                 position_owed[hp_rsp_slot] <= 1'b1;
             end
@@ -240,6 +245,9 @@ module rnv_ftl_cmd_checker (
     a_lock_limit :
     assert property (@(posedge clk) disable iff (rst) locks <= LOCK_LIMIT && locks >= 0);
 
+    a_entry_limit :
+    assert property (@(posedge clk) disable iff (rst) entries <= ENTRY_LIMIT && entries >= 0);
+
     a_held_lock :
     assert property (@(posedge clk) disable iff (rst)
         hm_take && held_op |-> lock_held[hm_req_id] && op_lpn[hm_req_id] == hm_req_lpn);
@@ -267,4 +275,46 @@ module rnv_ftl_cmd_checker (
 
 endmodule
 
+// Unit scheduler queues
+module rnv_ftl_cmd_units_checker (
+    input logic                             clk,
+    input logic                             rst,
+    input logic                             opq_rsp_valid,
+    input logic                             opq_rsp_hit,
+    input logic                             hit_room,
+    input logic                             pick_unit,
+    input logic                             pick_hit,
+    input logic [`RNV_FTL_SLOT_W-1:0]       picked,
+    input logic                             rsl_rsp_valid,
+    input logic [`RNV_FTL_SLOT_W-1:0]       rsl_rsp_slot,
+    input logic                             hin_create,
+    input logic [`RNV_FTL_SLOT_W-1:0]       hin_slot,
+    input logic                             hm_rsp_valid,
+    input logic [`RNV_FTL_SLOT_W-1:0]       rsp_slot,
+    input logic                             hp_rsp_valid,
+    input logic [`RNV_FTL_SLOT_W-1:0]       hp_rsp_slot,
+    input logic [`RNV_FTL_SLOT_W-1:0]       opq_out_slot,
+    input logic                             hrd_rsp_valid,
+    input logic [`RNV_FTL_SLOT_W-1:0]       hrd_rsp_slot,
+    input logic                             merge_done_valid,
+    input logic [`RNV_FTL_SLOT_W-1:0]       merge_done_slot
+);
+
+    wire pick = pick_unit || pick_hit;
+
+    // Every hit finds room in the hit queue
+    a_hit_room :
+    assert property (@(posedge clk) disable iff (rst) opq_rsp_valid && opq_rsp_hit |-> hit_room);
+
+    // A picked unit gets no other state update in the same cycle
+    a_pick_alone :
+    assert property (@(posedge clk) disable iff (rst)
+        pick |-> !(rsl_rsp_valid && rsl_rsp_slot == picked) && !(hin_create && hin_slot == picked) &&
+                 !(hm_rsp_valid && rsp_slot == picked) && !(hp_rsp_valid && hp_rsp_slot == picked) &&
+                 !(opq_rsp_valid && opq_out_slot == picked) && !(hrd_rsp_valid && hrd_rsp_slot == picked) &&
+                 !(merge_done_valid && merge_done_slot == picked));
+
+endmodule
+
 bind rnv_ftl_cmd rnv_ftl_cmd_checker u_checker (.*);
+bind rnv_ftl_cmd_units rnv_ftl_cmd_units_checker u_checker (.*);
