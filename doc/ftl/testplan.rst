@@ -1,0 +1,201 @@
+FTL test plan
+=============
+
+The FTL testbench drives ``rnv_ftl_top`` only through its ports and checks it
+against a logical disk, written from the FTL's interface specification and
+Rottnest-NVMe's media interface, not from the RTL. Every test is a task in
+``tb_ftl_top``, selected with ``+TEST=name`` and seeded by the simulator seed.
+Each test prints its progress, its measured figures with their targets, the
+cover points it reached, and exactly one closing line ``N passed, M failed``. A
+failed check or the cycle watchdog (``+MAX_CYCLES``, 3,000,000 cycles unless the
+row sets more) makes the run fail.
+
+You run the rows of ``dv/ftl/test_list.txt`` with the regression runner, with the
+simulator command in ``SIM_TEMPLATE`` as ``make test`` sets it::
+
+    python3 dv/run_tests.py --build build/ftl --jobs 4 dv/ftl/test_list.txt
+
+Testbench
+---------
+
+================  ======================================================================
+model             what it does and checks
+================  ======================================================================
+media driver      Plays Rottnest-NVMe's side of the media interface. It offers media
+                  commands on free tags with random gaps and keeps up to 128 at the
+                  FTL. It counts H2M credits, starts a chunk only on a credit held
+                  before that cycle, keeps up to four started chunks ahead of their
+                  packets, and sends each Write's chunks in order, Writes picked at
+                  random among the first four, with random gaps inside packets. A Write
+                  whose done is held goes next. It holds ``m_media_done_ready`` low for
+                  a Write until its last chunk has left H2M and for a Read while one of
+                  its packets is in progress. It checks that the credits outstanding
+                  never exceed 32, that ``tready`` is low for at most 16 cycles at a
+                  time while a beat is offered, that an M2H packet names a Read at the
+                  FTL and a chunk of it not yet sent, has the chunk's beat count, keeps
+                  ``tid`` and ``tuser`` and has ``tvalid`` low for at most 16 cycles at
+                  a time after its first beat, that every offered beat and done is held
+                  until taken, that a done names a tag at the FTL, that a Read's done
+                  follows every chunk, and each done's status.
+map memory        Sparse 64-bit memory behind an AXI4 slave with random ready, random
+                  read latency (300 cycles fixed for the budgets), read data in order
+                  per ID with beats of different IDs interleaved, and writes that land
+                  after a random delay with their B after they land. A read takes its
+                  data a few cycles after its AR, after every earlier write of its own
+                  ID has landed, but ahead of earlier writes of other IDs, which is the
+                  reordering behind the erase fence. It checks INCR bursts of 8-byte
+                  beats, aligned addresses, no 4 KiB crossing, WLAST and that AR and AW
+                  are held until taken.
+NAND back end     Dies that run their operations in the order accepted, each after a
+                  random array time (zero for the budgets). It stores every programmed
+                  unit's data and 96-bit metadata and the erased or programmed state of
+                  every page. It checks that an id is not reused in flight, that no die
+                  gets a third operation, that the geometry and the good-die masks are
+                  kept (no operation on a factory-bad block), that a block is programmed
+                  page by page from page 0 onto erased pages, that program data packets
+                  come in the order the programs were accepted with their id and unit,
+                  128 beats each, and that metadata has a known kind, an LPN inside the
+                  capacity and a sequence number at or above the loaded start. Reads
+                  return the stored data and metadata with status clean, or ones with
+                  status erased. Error injection is left for the failure tests.
+firmware model    Brings the FTL up through its registers: geometry, good dies, every
+                  superblock entry, the free list in order, map memory bases and
+                  frames, watermarks, idle time, the sequence start and enable, and
+                  reads back what the tests rely on. A test can start from a drive that
+                  is already written: the testbench then places data units, their map
+                  segments and pads straight into flash, loads those superblocks as
+                  CLOSED with their VPCs and points the directory at the segments, as
+                  firmware does after a power loss. The model pauses the FTL and waits
+                  for FTL_STATUS.PAUSED, runs flush-all, names victims with GCOP
+                  relocate, samples FREE_COUNT, reads the superblock table for the
+                  audits, and at the end of a test drains the event log (any event
+                  fails a main-path test), checks FATAL and READ_ONLY, and compares
+                  CNT_HOST_WRITE and CNT_ERASES with what the models saw.
+logical disk      Keeps, for every 512-byte sector, the Writes a Read may still see:
+                  the last Write that finished before the Read was accepted and every
+                  Write that overlapped the Read. Every Write's data is a pattern of
+                  its token and the sector number, so a sector read back names the
+                  Write it came from. Reads are checked sector by sector at the end of
+                  each packet. Unwritten sectors read as zeros.
+================  ======================================================================
+
+The units' bound checkers are compiled with every test, so their concurrent
+assertions run throughout and a failed assertion fails the row.
+
+Durability is checked at each done: a FUA Write, and every Write finished before
+a Flush was accepted, must have a programmed copy of every unit holding its data
+or a later Write's.
+
+Audits
+------
+
+At a quiesce point the test waits for every done, pauses the FTL until it
+reports idle, and runs flush-all, so that every stream and every dirty frame is
+on flash. The audit then checks the following and settles each sector of the
+logical disk to the data found.
+
+* Every segment's directory entry is NEVER_WRITTEN, a frame whose frame-table
+  entry names the segment and whose clean copy is a programmed map unit of that
+  segment, or the PPN of a programmed map unit of that segment.
+* Every LPN's entry is UNMAPPED, with zeros allowed for every sector, or the PPN of
+  a programmed data unit whose metadata names the LPN and whose sectors each hold
+  data the logical disk allows. No two LPNs share a PPN.
+* Every superblock's VPC from the superblock table equals the recount of data and
+  map units above.
+* The free count equals the superblocks in the free state, and every free
+  superblock is erased on every good die.
+
+Tests
+-----
+
+=================================  ===================================================================
+row                                what it does
+=================================  ===================================================================
+``ftl_lba512_s1``                  512-byte LBAs: sequential 4 KiB Writes and Reads, then 300 random
+                                   commands from 512 bytes to 128 KiB, audit, read back.
+``ftl_lba4k_s1``                   The same with 4 KiB LBAs.
+``ftl_partial_offsets_s1``         A Write at every sector offset and length inside a unit, once
+                                   over units on flash and once over unmapped units, read back
+                                   before and after an audit.
+``ftl_partial_pair_s1``            Two Writes to disjoint sectors of one unit in flight together, 32
+                                   units at a time, three rounds.
+``ftl_read_buffer_s1``             Reads right after their Writes finish with programs taking 6,000
+                                   to 8,000 cycles, so the data sits in slots or is being programmed.
+``ftl_flush_half_s1``              Flush after two or three units of a page, with the idle time far
+                                   beyond the test. The Flush's done needs the units on flash and a
+                                   pad programmed.
+``ftl_fua_s1``                     FUA Writes of 512 bytes to 128 KiB among plain Writes.
+``ftl_idle_pad_s1``                One unit written, then the host idle for three idle times; the unit
+                                   must be on flash with pads.
+``ftl_unmapped_s1``                Reads of never-written LBAs and of unwritten sectors next to
+                                   written ones return zeros.
+``ftl_small_cache_s1``             Two frames over six segments: misses, dirty write-backs, loads,
+                                   and map superblocks filled and collected.
+``ftl_gc_overwrite_s1``            A small drive three quarters full. Each round names a full
+                                   superblock with GCOP relocate and overwrites and reads its LPNs
+                                   while GC moves them. The test counts the Writes to the victim's
+                                   units accepted between the relocate and the erase, and fails if
+                                   none did.
+``ftl_erase_fence_s1``             A superblock is left with one valid unit and named as the victim
+                                   while Reads of that unit stream in and the host rewrites it now
+                                   and then. Map reads take 250 to 350 cycles and may be served
+                                   ahead of any write not yet acknowledged, and erases take 20 to 60
+                                   cycles (review finding F2). A round counts when a Read of the
+                                   unit was in flight across the erase, and four of eight must.
+``ftl_partial_victim_urgent_s1``   512-byte Writes into every unit whose only copy is in the
+                                   named victim, and into random units, on a full drive below the
+                                   urgent watermark (F1). The sampled free count must fall below
+                                   URGENT, and some Write must reach the victim before its erase.
+``ftl_partial_victim_reserve_s1``  The same with GC starting only at the reserve, so the host
+                                   stream waits there; the free count must reach RESERVE (F1).
+``ftl_bad_dies_s1``                Superblocks with one, two and four factory-bad dies, written and
+                                   collected.
+``ftl_seq_top_s1``                 Sequence counter loaded at 0xFFFF_FFFF_F000: every unit's sequence
+                                   lies above the start and rises for each LPN (F3).
+``ftl_cmd_checks_s1``              Reads, Writes and Flushes naming other namespaces, a Flush for all
+                                   namespaces, and ranges that end on or pass the last LBA.
+``ftl_random_s1`` to ``_s3``       Reads, Writes (one in twenty with FUA) and Flushes of 512 bytes to
+                                   128 KiB over a small drive three quarters full, three rounds of
+                                   250 commands, each followed by an audit.
+=================================  ===================================================================
+
+Budgets
+-------
+
+Each budget row prints its figure with the target, and a missed target fails
+the row. The set-ups remove every stall of the models, so the FTL alone sets the
+pace.
+
+===============================  ===========================================  ==================
+row                              set-up                                       target
+===============================  ===========================================  ==================
+``ftl_perf_rand_read_s1``        8 dies, zero-latency flash, map reads of     at most 200 cycles
+                                 300 cycles, segments resident, 20,000        per completion
+                                 random 4 KiB Reads at 128 tags
+``ftl_perf_rand_write_s1``       the same with 4 KiB Writes, no GC            at most 200 cycles
+                                                                              per completion
+``ftl_perf_cache_reach_s1``      two frames, 4,000 Reads over four times      printed, with the
+                                 their reach; the miss rate is segment        miss rate
+                                 loads per Read
+``ftl_perf_seq_s1``              128 KiB sequential Writes, then Reads        at least 0.8 beats
+                                                                              per cycle
+``ftl_perf_idle_lat_s1``         one Read at a time on an idle FTL            16 cycles each
+``ftl_steady_s1``                4 KiB random Writes over a full small drive  free superblocks
+                                 until every superblock not open for writing  never below the
+                                 was erased twice, free count polled every    reserve, no data
+                                 2,000 cycles                                 lost, write
+                                                                              amplification
+                                                                              printed
+===============================  ===========================================  ==================
+
+The idle latencies are taken from the cycle the map memory returns the beat
+holding the entry to the cycle the flash read is offered, and from the last beat
+of the unit on the read-data port to the first M2H beat offered.
+
+Not yet covered
+---------------
+
+Failure handling (program, erase and uncorrectable read failures, map memory
+errors, read-only), media abort, the firmware range and raw operations, the
+rebuild audit after a flush-all and the system test with Rottnest-NVMe have no
+rows yet.

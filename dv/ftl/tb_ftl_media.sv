@@ -1,0 +1,492 @@
+// Media interface driver, the host block's side
+module tb_ftl_media (
+    input  logic         clk,
+    input  logic         rst,
+    output logic         cmd_valid,
+    input  logic         cmd_ready,
+    output logic [6:0]   cmd_tag,
+    output logic [7:0]   cmd_opcode,
+    output logic [31:0]  cmd_nsid,
+    output logic [63:0]  cmd_slba,
+    output logic [31:0]  cmd_cdw12,
+    output logic [31:0]  cmd_cdw13,
+    output logic [31:0]  cmd_cdw14,
+    output logic [31:0]  cmd_cdw15,
+    output logic [17:0]  cmd_len,
+    output logic         h2m_tvalid,
+    input  logic         h2m_tready,
+    output logic [255:0] h2m_tdata,
+    output logic [6:0]   h2m_tid,
+    output logic [6:0]   h2m_tuser,
+    output logic         h2m_tlast,
+    input  logic         h2m_credit,
+    input  logic         m2h_tvalid,
+    output logic         m2h_tready,
+    input  logic [255:0] m2h_tdata,
+    input  logic [6:0]   m2h_tid,
+    input  logic [5:0]   m2h_tuser,
+    input  logic         m2h_tlast,
+    input  logic         done_valid,
+    output logic         done_ready,
+    input  logic [6:0]   done_tag,
+    input  logic [14:0]  done_status,
+    output logic         abort_req,
+    input  logic         abort_ack
+);
+  import tb_ftl_pkg::*;
+
+  typedef struct {
+    ftl_cmd c;
+    int chunk;
+    longint unsigned due;
+  } chunk_start_t;
+
+  ftl_cmd cmd_q[$];
+  ftl_cmd tag_cmd[128];
+  bit tag_live[128];
+  int tags_used;
+  ftl_cmd wr_active[$];
+
+  // Credits held by the block, and chunks started on them whose first beat is not yet taken
+  int credits;
+  int credits_max_seen;
+  chunk_start_t start_q[$];
+  // chunks the block starts ahead of their packets
+  int h2m_prefetch = 4;
+  int h2m_read_lat_max = 24;
+
+  bit h2m_active;
+  chunk_start_t h2m_cur;
+  int h2m_beat;
+  int h2m_beats;
+  int h2m_low_run;
+  bit h2m_low_failed;
+  int h2m_hold_tag;
+
+  bit m2h_active;
+  int m2h_tag;
+  int m2h_chunk;
+  int m2h_beat;
+  int m2h_gap_run;
+  bit m2h_gap_failed;
+  bit [255:0] m2h_buf[128];
+  bit m2h_offered;
+  bit [255:0] m2h_last_data;
+  bit [6:0] m2h_last_tid;
+  bit [5:0] m2h_last_tuser;
+  bit m2h_last_tlast;
+
+  bit done_offered;
+  bit [6:0] done_last_tag;
+  bit [14:0] done_last_status;
+  bit done_rand;
+  bit [127:0] tag_m2h_busy;
+  int max_outstanding = 128;
+
+  // Statistics
+  longint unsigned stat_h2m_beats;
+  longint unsigned stat_m2h_beats;
+  longint unsigned stat_credits;
+  int stat_cmds;
+  int stat_pkts_in;
+  int stat_pkts_out;
+  longint unsigned first_m2h_beat_cycle;
+  longint unsigned last_m2h_beat_cycle;
+  longint unsigned first_h2m_beat_cycle;
+  longint unsigned last_h2m_beat_cycle;
+
+  // Callback hooks set by the top
+  ftl_cmd done_log[$];
+
+  function automatic void submit(ftl_cmd c);
+    c.serial = next_serial++;
+    c.state = 0;
+    if (c.opcode == OPC_WRITE && c.token == 0) c.token = next_token++;
+    c.nchunks = chunk_count(c);
+    c.next_chunk = 0;
+    c.chunks_seen = 0;
+    for (int k = 0; k < 64; k++) c.chunk_seen[k] = 0;
+    cmd_log[c.serial] = c;
+    cmd_q.push_back(c);
+    n_submitted++;
+  endfunction
+
+  function automatic int outstanding();
+    return tags_used + cmd_q.size();
+  endfunction
+
+  function automatic int pick_tag();
+    int free[$];
+    for (int t = 0; t < 128; t++) if (tag_cmd[t] == null) free.push_back(t);
+    if (free.size() == 0) return -1;
+    return free[$urandom_range(free.size() - 1)];
+  endfunction
+
+  // Tags whose done the block holds, updated every cycle from the state above
+  logic [127:0] done_hold;
+
+  assign done_ready = done_rand && !done_hold[done_tag];
+
+  function automatic logic [127:0] hold_mask();
+    logic [127:0] m;
+    m = tag_m2h_busy;
+    foreach (wr_active[i]) if (wr_active[i].next_chunk < wr_active[i].nchunks) m[wr_active[i].tag] = 1'b1;
+    foreach (start_q[i]) m[start_q[i].c.tag] = 1'b1;
+    if (h2m_active) m[h2m_cur.c.tag] = 1'b1;
+    return m;
+  endfunction
+
+  // Pick the Write whose chunk starts next
+  function automatic ftl_cmd pick_write();
+    ftl_cmd cand[$];
+    foreach (wr_active[i]) begin
+      if (wr_active[i].next_chunk < wr_active[i].nchunks) begin
+        if (wr_active[i].tag == h2m_hold_tag) return wr_active[i];
+        if (cand.size() < 4) cand.push_back(wr_active[i]);
+      end
+    end
+    if (cand.size() == 0) return null;
+    return cand[$urandom_range(cand.size() - 1)];
+  endfunction
+
+  function automatic void prune_writes();
+    for (int i = wr_active.size() - 1; i >= 0; i--)
+      if (wr_active[i].next_chunk >= wr_active[i].nchunks) wr_active.delete(i);
+  endfunction
+
+  function automatic bit [255:0] h2m_beat_data(ftl_cmd c, int k, int beat);
+    longint unsigned sector;
+    int off0;
+    int sector_beat;
+    off0 = (k == 0) ? int'(c.slba % sectors_per_unit()) << cfg_lbads : 0;
+    sector = chunk_sector(c, k, beat);
+    sector_beat = ((off0 + beat * 32) >> 5) & 15;
+    return pattern_beat(c.token, sector, sector_beat);
+  endfunction
+
+  // Check a finished Read packet against the logical disk. A unit is read whole, so
+  // two sectors may not show two Writes that each covered both sectors.
+  function automatic void check_read_packet(ftl_cmd c, int k, int beats);
+    int bad;
+    int nsect;
+    int unsigned found[8];
+    longint unsigned sectors[8];
+    bad = 0;
+    nsect = beats / 16;
+    for (int s = 0; s < nsect; s++) begin
+      bit [255:0] sec[16];
+      int unsigned tokens[$];
+      for (int b = 0; b < 16; b++) sec[b] = m2h_buf[s * 16 + b];
+      sectors[s] = chunk_sector(c, k, s * 16);
+      disk_allowed(sectors[s], c.start_ev, tokens);
+      if (!sector_matches(sec, sectors[s], tokens, found[s])) begin
+        if (bad < 2)
+          fail($sformatf("Read tag %0d chunk %0d sector %0d (LBA byte 0x%0h): data is %s, allowed tokens %p",
+                         c.tag, k, sectors[s], sectors[s] << 9, token_guess(sec[0], sectors[s], 0), tokens));
+        bad++;
+      end else begin
+        if (tokens.size() > 1) cover_hit("read_sees_one_of_two");
+        if (found[s] == 0) cover_hit("read_unmapped_zeros");
+      end
+    end
+    check(bad == 0, $sformatf("Read tag %0d chunk %0d: %0d of %0d sectors match the logical disk", c.tag, k,
+                              nsect - bad, nsect));
+    if (bad != 0) return;
+    for (int i = 0; i < nsect; i++) begin
+      for (int j = i + 1; j < nsect; j++) begin
+        if (found[i] != found[j] && disk_has(sectors[j], found[i]) && disk_has(sectors[i], found[j])) begin
+          fail($sformatf("Read tag %0d chunk %0d mixes tokens %0d and %0d inside one unit (sectors %0d and %0d)",
+                         c.tag, k, found[i], found[j], sectors[i], sectors[j]));
+          return;
+        end
+      end
+    end
+  endfunction
+
+  // A failed Read sends zeros
+  function automatic void check_zero_packet(ftl_cmd c, int k, int beats);
+    int bad;
+    bad = 0;
+    for (int b = 0; b < beats; b++) if (m2h_buf[b] != '0) bad++;
+    check(bad == 0, $sformatf("Read tag %0d chunk %0d, failed with 0x%0h, has %0d beats that are not zero", c.tag, k,
+                              c.exp_status, bad));
+  endfunction
+
+  function automatic void on_accept(ftl_cmd c);
+    c.state = 2;
+    c.accept_cycle = cycle;
+    c.start_ev = next_event();
+    tag_live[c.tag] = 1;
+    stat_cmds++;
+    if (c.opcode == OPC_WRITE) begin
+      if (c.exp_status == ST_OK) begin
+        for (int s = 0; s < cmd_sectors(c); s++) disk_write_start(cmd_first_sector(c) + s, c.token, c.start_ev);
+      end
+      wr_active.push_back(c);
+    end else if (c.opcode == OPC_READ) begin
+      reads_open[c.serial] = c.start_ev;
+    end else begin
+      // a Flush holds back pruning like a Read, so the durability check still knows what it may find
+      reads_open[c.serial] = c.start_ev;
+      foreach (cmd_log[i]) if (cmd_log[i].opcode == OPC_WRITE && cmd_log[i].state == 3 && !cmd_log[i].checked_durable
+                               && cmd_log[i].status == ST_OK) c.flush_covers.push_back(cmd_log[i]);
+    end
+  endfunction
+
+  function automatic void on_done(ftl_cmd c, bit [14:0] status);
+    longint unsigned ev;
+    c.state = 3;
+    c.status = status;
+    c.done_cycle = cycle;
+    ev = next_event();
+    check(status == c.exp_status, $sformatf("%s tag %0d LBA %0d NLB %0d: done status 0x%0h, expected 0x%0h",
+                                              c.opcode == OPC_READ ? "Read" : c.opcode == OPC_WRITE ? "Write" : "Flush",
+                                              c.tag, c.slba, c.nlb, status, c.exp_status));
+    if (c.opcode == OPC_READ) begin
+      check(c.chunks_seen == c.nchunks, $sformatf("Read tag %0d done after %0d of %0d chunks", c.tag, c.chunks_seen, c.nchunks));
+      reads_open.delete(c.serial);
+    end else if (c.opcode == OPC_WRITE && c.exp_status == ST_OK) begin
+      longint unsigned horizon;
+      if (status == ST_OK) stat_host_units_written += c.nchunks;
+      horizon = oldest_read_start();
+      for (int s = 0; s < cmd_sectors(c); s++)
+        disk_write_end(cmd_first_sector(c) + s, c.token, ev, status == ST_OK, horizon);
+    end
+    tag_live[c.tag] = 0;
+    tag_cmd[c.tag] = null;
+    tags_used--;
+    n_done++;
+    if (status != ST_OK) n_bad_done++;
+    done_log.push_back(c);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst) begin
+      for (int t = 0; t < 128; t++) begin
+        tag_cmd[t] = null;
+        tag_live[t] = 0;
+      end
+      tags_used = 0;
+      credits = 0;
+      start_q.delete();
+      wr_active.delete();
+      h2m_active = 0;
+      h2m_low_run = 0;
+      h2m_low_failed = 0;
+      h2m_hold_tag = -1;
+      m2h_active = 0;
+      m2h_gap_run = 0;
+      m2h_offered = 0;
+      done_offered = 0;
+      tag_m2h_busy = '0;
+      done_hold <= '0;
+      cmd_valid <= 1'b0;
+      cmd_tag <= '0;
+      cmd_opcode <= '0;
+      cmd_nsid <= '0;
+      cmd_slba <= '0;
+      cmd_cdw12 <= '0;
+      cmd_cdw13 <= '0;
+      cmd_cdw14 <= '0;
+      cmd_cdw15 <= '0;
+      cmd_len <= '0;
+      h2m_tvalid <= 1'b0;
+      h2m_tdata <= '0;
+      h2m_tid <= '0;
+      h2m_tuser <= '0;
+      h2m_tlast <= 1'b0;
+      m2h_tready <= 1'b0;
+      done_rand <= 1'b0;
+      abort_req <= 1'b0;
+    end else begin
+      // Take a media command
+      if (cmd_valid && cmd_ready) begin
+        on_accept(tag_cmd[cmd_tag]);
+        cmd_valid <= 1'b0;
+      end
+
+      // Offer the next command on a free tag
+      if ((!cmd_valid || cmd_ready) && cmd_q.size() > 0 && tags_used < max_outstanding &&
+          $urandom_range(99) < bp_cmd_valid) begin
+        automatic int t;
+        t = pick_tag();
+        if (t >= 0) begin
+          automatic ftl_cmd c;
+          c = cmd_q.pop_front();
+          c.tag = t;
+          c.state = 1;
+          tag_cmd[t] = c;
+          tags_used++;
+          cmd_valid <= 1'b1;
+          cmd_tag <= t[6:0];
+          cmd_opcode <= c.opcode[7:0];
+          cmd_nsid <= c.nsid;
+          cmd_slba <= c.slba;
+          cmd_cdw12 <= {1'b0, c.fua, 14'd0, c.nlb[15:0]};
+          cmd_cdw13 <= '0;
+          cmd_cdw14 <= '0;
+          cmd_cdw15 <= '0;
+          cmd_len <= c.len[17:0];
+        end
+      end
+
+      // Count tready low while a beat is offered
+      if (h2m_tvalid && !h2m_tready) begin
+        h2m_low_run++;
+        if (h2m_low_run > STREAM_GAP_MAX && !h2m_low_failed) begin
+          fail($sformatf("H2M tready low for %0d cycles with a beat offered (tag %0d)", h2m_low_run, h2m_tid));
+          h2m_low_failed = 1;
+        end
+      end else begin
+        h2m_low_run = 0;
+        h2m_low_failed = 0;
+      end
+
+      // Retire an H2M beat
+      if (h2m_tvalid && h2m_tready) begin
+        stat_h2m_beats++;
+        if (first_h2m_beat_cycle == 0) first_h2m_beat_cycle = cycle;
+        last_h2m_beat_cycle = cycle;
+        h2m_beat++;
+        if (h2m_tlast) begin
+          h2m_active = 0;
+          stat_pkts_out++;
+        end
+        h2m_tvalid <= 1'b0;
+      end
+
+      // Start a chunk's host reads on a credit held before this cycle
+      if (credits > 0 && start_q.size() < h2m_prefetch) begin
+        automatic ftl_cmd w;
+        w = pick_write();
+        if (w != null && $urandom_range(99) < bp_h2m_valid) begin
+          automatic chunk_start_t s;
+          s.c = w;
+          s.chunk = w.next_chunk;
+          s.due = cycle + $urandom_range(h2m_read_lat_max, 1);
+          w.next_chunk++;
+          credits--;
+          start_q.push_back(s);
+          prune_writes();
+        end
+      end
+      if (h2m_credit) begin
+        credits++;
+        stat_credits++;
+        check(credits + start_q.size() + (h2m_active && h2m_beat == 0) <= 32,
+              $sformatf("H2M credit raises the credits outstanding to %0d", credits + start_q.size() + (h2m_active && h2m_beat == 0)));
+        if (credits + start_q.size() > credits_max_seen) credits_max_seen = credits + start_q.size();
+      end
+
+      // Send the next beat of the packet in progress, or begin the next packet
+      if (!h2m_active && start_q.size() > 0 && start_q[0].due <= cycle) begin
+        h2m_cur = start_q.pop_front();
+        h2m_active = 1;
+        h2m_beat = 0;
+        h2m_beats = chunk_bytes(h2m_cur.c, h2m_cur.chunk) / 32;
+      end
+      if (h2m_active && (!h2m_tvalid || h2m_tready) && h2m_beat < h2m_beats) begin
+        if ($urandom_range(99) < bp_h2m_valid || h2m_beat == 0) begin
+          h2m_tvalid <= 1'b1;
+          h2m_tdata <= h2m_beat_data(h2m_cur.c, h2m_cur.chunk, h2m_beat);
+          h2m_tid <= h2m_cur.c.tag[6:0];
+          h2m_tuser <= {1'b0, h2m_cur.chunk[5:0]};
+          h2m_tlast <= (h2m_beat == h2m_beats - 1);
+        end
+      end
+
+      // M2H: check stability of an offered beat
+      if (m2h_offered) begin
+        check(m2h_tvalid, "M2H tvalid withdrawn before its beat was taken");
+        if (m2h_tvalid)
+          check(m2h_tdata == m2h_last_data && m2h_tid == m2h_last_tid && m2h_tuser == m2h_last_tuser &&
+                m2h_tlast == m2h_last_tlast, "M2H beat changed while offered");
+      end
+      m2h_offered = m2h_tvalid && !m2h_tready;
+      m2h_last_data = m2h_tdata;
+      m2h_last_tid = m2h_tid;
+      m2h_last_tuser = m2h_tuser;
+      m2h_last_tlast = m2h_tlast;
+
+      // M2H: gap inside a packet
+      if (m2h_active && !m2h_tvalid) begin
+        m2h_gap_run++;
+        if (m2h_gap_run > STREAM_GAP_MAX && !m2h_gap_failed) begin
+          fail($sformatf("M2H packet of tag %0d chunk %0d idle for %0d cycles after beat %0d", m2h_tag, m2h_chunk,
+                         m2h_gap_run, m2h_beat));
+          m2h_gap_failed = 1;
+        end
+      end else begin
+        m2h_gap_run = 0;
+      end
+
+      // M2H: take a beat
+      if (m2h_tvalid && m2h_tready) begin
+        automatic ftl_cmd c;
+        stat_m2h_beats++;
+        if (first_m2h_beat_cycle == 0) first_m2h_beat_cycle = cycle;
+        last_m2h_beat_cycle = cycle;
+        if (!m2h_active) begin
+          m2h_active = 1;
+          m2h_gap_failed = 0;
+          m2h_tag = m2h_tid;
+          m2h_chunk = m2h_tuser;
+          m2h_beat = 0;
+          c = tag_cmd[m2h_tag];
+          tag_m2h_busy[m2h_tag] = 1;
+          check(tag_live[m2h_tag] && c != null, $sformatf("M2H packet names tag %0d, which is not at the FTL", m2h_tag));
+          if (c != null) begin
+            check(c.opcode == OPC_READ, $sformatf("M2H packet names tag %0d, a %0s", m2h_tag, c.opcode == 1 ? "Write" : "Flush"));
+            check(m2h_chunk < c.nchunks, $sformatf("M2H chunk %0d of tag %0d past its %0d chunks", m2h_chunk, m2h_tag, c.nchunks));
+            check(m2h_chunk >= 64 || !c.chunk_seen[m2h_chunk], $sformatf("M2H chunk %0d of tag %0d sent twice", m2h_chunk, m2h_tag));
+            if (c.first_m2h_cycle == 0) c.first_m2h_cycle = cycle;
+          end
+        end else begin
+          check(m2h_tid == m2h_tag && m2h_tuser == m2h_chunk, "M2H tid or tuser changed inside a packet");
+        end
+        if (m2h_beat < 128) m2h_buf[m2h_beat] = m2h_tdata;
+        m2h_beat++;
+        if (m2h_tlast) begin
+          c = tag_cmd[m2h_tag];
+          m2h_active = 0;
+          tag_m2h_busy[m2h_tag] = 0;
+          stat_pkts_in++;
+          if (c != null && c.opcode == OPC_READ && m2h_chunk < c.nchunks) begin
+            automatic int beats;
+            beats = chunk_bytes(c, m2h_chunk) / 32;
+            check(m2h_beat == beats, $sformatf("M2H chunk %0d of tag %0d has %0d beats, expected %0d", m2h_chunk, m2h_tag, m2h_beat, beats));
+            if (m2h_beat == beats && c.exp_status == ST_OK) check_read_packet(c, m2h_chunk, beats);
+            else if (m2h_beat == beats) check_zero_packet(c, m2h_chunk, beats);
+            if (!c.chunk_seen[m2h_chunk]) c.chunks_seen++;
+            c.chunk_seen[m2h_chunk] = 1;
+            c.last_m2h_cycle = cycle;
+          end
+        end
+      end
+      m2h_tready <= ($urandom_range(99) < bp_m2h_ready);
+
+      // Dones: stability, then take one
+      if (done_offered) begin
+        check(done_valid, "done valid withdrawn before it was taken");
+        if (done_valid) check(done_tag == done_last_tag && done_status == done_last_status, "done changed while offered");
+      end
+      h2m_hold_tag = -1;
+      if (done_valid && !done_ready && tag_cmd[done_tag] != null && tag_cmd[done_tag].opcode == OPC_WRITE &&
+          done_hold[done_tag])
+        h2m_hold_tag = done_tag;
+      done_offered = done_valid && !done_ready;
+      done_last_tag = done_tag;
+      done_last_status = done_status;
+      if (done_valid && done_ready) begin
+        if (!tag_live[done_tag] || tag_cmd[done_tag] == null) begin
+          fail($sformatf("done names tag %0d, which is not at the FTL", done_tag));
+        end else begin
+          on_done(tag_cmd[done_tag], done_status);
+        end
+      end
+      done_rand <= ($urandom_range(99) < bp_done_ready);
+      done_hold <= hold_mask();
+    end
+  end
+
+endmodule
