@@ -1,0 +1,80 @@
+Known issues
+============
+
+This is the FTL's one list of failing tests, missed targets, features not yet
+built and weaknesses found by tests, probes or reasoning. A failing test stays in
+the regression and is listed here as ``* Test ``name`` fails: reason``; the
+regression runner reads those lines and reports such a test as known instead of
+failing the run.
+
+Failing tests
+-------------
+
+* Test ``ftl_steady_s1`` fails: the fewest free superblocks seen in steady-state
+  random Writes is 1 against the plan's figure of the reserve (2). The GC and map
+  streams may draw on the reserve superblocks by the specification, and with exact
+  pacing the free count dips to one below it while a victim is relocated. The
+  figure is kept as the plan states it.
+
+Missed targets
+--------------
+
+* Flip-flops outside SRAM macros: 13,113 against the budget of 12,000
+  (``make ftl-synth``). The largest units are the flash scheduler (its 4-beat
+  program data queue is about 1,056 of them), the command front end and host data.
+  Cuts proposed by the designers and not made: one read-response register shared
+  by the program-data and map paths of the buffer (about 256), each unit step's
+  tag and chunk in a register file (about 416), and a shorter read path through
+  the buffer's response registers (up to 768).
+* Setup slack after synthesis at 333 MHz: -21.3 ps on three endpoints of the
+  command front end's unit state update (from ``s1_hm_reg`` to ``state_reg``),
+  total -35.9 ps (``make ftl-synth``). Every other endpoint meets the clock. The
+  integrators saw the same logic measure between -42 and +59 ps from run to run.
+
+Features not yet built
+----------------------
+
+* Program failure: the units of a failed page are not re-placed. The allocator
+  logs PROG_FAIL and frees the page's slots as if it had been programmed, so the
+  units of a failed page are lost. The re-placement ports (``am``, ``mrp``,
+  ``afn``) are wired and tied off.
+* Erase failure retirement, uncorrectable units in merges, map loads and GC scans,
+  lost metadata and the map memory error path are specified and partly built, but
+  not tested at the top level.
+* Range operations (unmap, mark-uncorrectable): the command front end refuses
+  them, so a write of ROP_CMD leaves ROP_STATUS.BUSY set. The hold of host Writes
+  into an active range is not built either.
+* Flush-all, raw operations and relocation are built in the registers, map cache
+  and collector but not tested at the top level. The rebuild audit from flash
+  metadata is not written.
+* Units of one Read in the same page each take their own flash read.
+* The map engine keeps no on-chip cache of directory entries.
+* The system test with Rottnest-NVMe is not written.
+* No formal proofs of the FTL and no line or branch coverage of its RTL.
+* The mutant rows of ``ftl_regs`` and ``ftl_cmd`` are not in CI: M49, M50 and M51
+  survive ``ftl_lba4k_s1`` and need tests that start a raw operation, fill the
+  event log and hold eight Flush or FUA commands.
+* No top-level test drives a media abort, a map memory error or a reset in
+  mid-traffic, so the abort handling of the command front end and host data is
+  checked only by their own checkers and by reasoning.
+
+Checks not run
+--------------
+
+* Layout, equivalence and netlist tests of the FTL were not run; only
+  ``make ftl-synth``.
+* The specification leaves open how the unit counters treat pad units and failed
+  Reads, what happens when the sequence counter wraps, and whether a 64-bit
+  overflow of SLBA + NLB counts as out of range; the tests check none of these.
+
+Weaknesses
+----------
+
+* The victim pick checks only the lowest-numbered superblock of the lowest
+  non-empty bucket against the room; when it does not fit, no victim is taken even
+  if another superblock of that bucket would fit.
+* The superblock manager serves one operation at a time: a count change takes 4
+  to 6 cycles, plus 4 for each bucket move.
+* The garbage collector relocates one page at a time.
+* Several unit testbenches were written by their unit's designer; the top-level
+  testbench and reference model were written from the specification alone.
