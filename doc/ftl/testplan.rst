@@ -8,7 +8,8 @@ Rottnest-NVMe's media interface, not from the RTL. Every test is a task in
 Each test prints its progress, its measured figures with their targets, the
 cover points it reached, and exactly one closing line ``N passed, M failed``. A
 failed check or the cycle watchdog (``+MAX_CYCLES``, 3,000,000 cycles unless the
-row sets more) makes the run fail.
+row sets more) makes the run fail. A wait for outstanding dones also fails after
+1,000,000 cycles and then reports whether the last ones came later.
 
 You run the rows of ``dv/ftl/test_list.txt`` with the regression runner, with the
 simulator command in ``SIM_TEMPLATE`` as ``make test`` sets it::
@@ -40,12 +41,16 @@ media driver      Plays Rottnest-NVMe's side of the media interface. It offers m
 map memory        Sparse 64-bit memory behind an AXI4 slave with random ready, random
                   read latency (300 cycles fixed for the budgets), read data in order
                   per ID with beats of different IDs interleaved, and writes that land
-                  after a random delay with their B after they land. A read takes its
-                  data a few cycles after its AR, after every earlier write of its own
-                  ID has landed, but ahead of earlier writes of other IDs, which is the
-                  reordering behind the erase fence. It checks INCR bursts of 8-byte
-                  beats, aligned addresses, no 4 KiB crossing, WLAST and that AR and AW
-                  are held until taken.
+                  after a random delay, in the order they were accepted, each with its
+                  B after it lands. A read takes its data a few cycles after its AR,
+                  after every earlier write of its own ID has landed but ahead of
+                  earlier writes of other IDs. In ``ftl_erase_fence_s1`` and on some
+                  random seeds it may also pass earlier writes of its own ID that have
+                  no B yet, which the specification allows. It checks INCR bursts of
+                  8-byte beats, aligned addresses, no 4 KiB crossing, single beats on
+                  ID 0 with a 4- or 8-byte strobe, 64-beat bursts on 512-byte
+                  boundaries on ID 1, WLAST, and that AR, AW and W are held until
+                  taken.
 NAND back end     Dies that run their operations in the order accepted, each after a
                   random array time (zero for the budgets). It stores every programmed
                   unit's data and 96-bit metadata and the erased or programmed state of

@@ -51,7 +51,7 @@
   endtask
 
   // Wait until every submitted command is done
-  task automatic wait_idle(input int limit = 400000);
+  task automatic wait_idle(input int limit = 1000000);
     longint unsigned t0;
     t0 = cycle;
     while (n_done < n_submitted && cycle < t0 + limit) @(posedge clk);

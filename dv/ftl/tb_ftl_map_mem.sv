@@ -102,6 +102,8 @@ module tb_ftl_map_mem #(
   bit [ID_W+71:0] ar_last;
   bit aw_offered;
   bit [ID_W+71:0] aw_last;
+  bit w_offered;
+  bit [72:0] w_last;
 
   function automatic bit [63:0] mem_rd(longint unsigned addr);
     longint unsigned w;
@@ -213,6 +215,7 @@ module tb_ftl_map_mem #(
       wr_outstanding = 0;
       ar_offered = 0;
       aw_offered = 0;
+      w_offered = 0;
       awready <= 1'b0;
       wready <= 1'b0;
       arready <= 1'b0;
@@ -232,6 +235,9 @@ module tb_ftl_map_mem #(
       if (aw_offered) check(awvalid && {awid, awaddr, awlen} == aw_last, "map AW withdrawn or changed while offered");
       aw_offered = awvalid && !awready;
       aw_last = {awid, awaddr, awlen};
+      if (w_offered) check(wvalid && {wdata, wstrb, wlast} == w_last, "map W beat withdrawn or changed while offered");
+      w_offered = wvalid && !wready;
+      w_last = {wdata, wstrb, wlast};
 
       // Accept a read
       if (arvalid && arready) begin

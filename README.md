@@ -217,4 +217,4 @@ zero-latency flash unless the row says otherwise) by the make target named.
 | idle Read: map data to flash read, last flash beat to first M2H beat | at most 16 cycles each | 15 and 9 cycles | `make ftl-test` (`ftl_perf_idle_lat_s1`) |
 | flip-flops outside SRAM macros, reference configuration | at most 12,000 | 13,113 (missed, see known issues) | `make ftl-synth` |
 | worst setup slack after synthesis, 333 MHz slow corner | 0 or more | -21.3 ps on three endpoints (missed, see known issues) | `make ftl-synth` |
-| steady-state 4 KiB random Writes until every superblock was erased twice | no data lost, free superblocks never below the reserve (2), write amplification printed | no data lost; fewest free superblocks 1 (missed, see known issues); write amplification 2.21 | `make ftl-test` (`ftl_steady_s1`) |
+| steady-state 4 KiB random Writes until every superblock was erased twice | no data lost, free superblocks never below the reserve (3), write amplification printed | no data lost; fewest free superblocks 2 (missed, see known issues); write amplification 2.44 | `make ftl-test` (`ftl_steady_s1`) |
