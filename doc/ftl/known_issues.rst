@@ -51,9 +51,11 @@ Features not yet built
 * The map engine keeps no on-chip cache of directory entries.
 * The system test with Rottnest-NVMe is not written.
 * No formal proofs of the FTL and no line or branch coverage of its RTL.
-* The mutant rows of ``ftl_regs`` and ``ftl_cmd`` are not in CI: M49, M50 and M51
-  survive ``ftl_lba4k_s1`` and need tests that start a raw operation, fill the
-  event log and hold eight Flush or FUA commands.
+* The mutant rows of ``ftl_regs``, ``ftl_cmd`` and ``ftl_gc`` are not in CI: M49,
+  M50 and M51 survive ``ftl_lba4k_s1`` and need tests that start a raw operation,
+  fill the event log and hold eight Flush or FUA commands, and M77 (the reset value
+  of the collector's zero-count flag) survives ``ftl_random_s1``; it needs a test
+  or a proof that the value never reaches a port.
 * No top-level test drives a media abort, a map memory error or a reset in
   mid-traffic, so the abort handling of the command front end and host data is
   checked only by their own checkers and by reasoning.
