@@ -320,6 +320,6 @@
       "perf_seq":         perf_seq();
       "perf_idle_lat":    perf_idle_latency();
       "steady":           perf_steady();
-      default:            fail($sformatf("unknown test %s", name));
+      default:            run_repair_test(name);
     endcase
   endtask

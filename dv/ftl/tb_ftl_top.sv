@@ -371,6 +371,8 @@ module tb_ftl_top;
 `include "tb_ftl_audit.svh"
 `include "tb_ftl_tests.svh"
 `include "tb_ftl_perf.svh"
+`include "tb_ftl_tests_repair.svh"
+`include "tb_ftl_tests_ops.svh"
 
   // Final report, one result line
   task automatic report();
