@@ -2,6 +2,6 @@
 
   task automatic run_repair_test(input string name);
     case (name)
-      default:            run_ops_test(name);
+      default:            run_store_test(name);
     endcase
   endtask

@@ -372,6 +372,7 @@ module tb_ftl_top;
 `include "tb_ftl_tests.svh"
 `include "tb_ftl_perf.svh"
 `include "tb_ftl_tests_repair.svh"
+`include "tb_ftl_tests_store.svh"
 `include "tb_ftl_tests_ops.svh"
 
   // Final report, one result line
