@@ -63,8 +63,9 @@ Both register slaves take one read and one write at a time. A write needs its
 address and data (AW and W may come in either order); only full 32-bit writes
 (``wstrb`` = 0xF) change a register, except in the MSI-X table, which honours the
 strobes. Every access gets OKAY. A read of an unmapped or write-only address
-returns 0, and a write to an unmapped or read-only address is ignored. 64-bit
-registers are accessed as two dwords, low first.
+returns 0, and a write to an unmapped or read-only address is ignored. Bits that
+the tables name no field for read 0 and ignore writes (CC bits 3:1 and 31:24, for
+example). 64-bit registers are accessed as two dwords, low first.
 
 Host memory master
 ~~~~~~~~~~~~~~~~~~
@@ -91,8 +92,8 @@ with the entry in byte lanes 16 x ``awaddr[4]`` and a 16-byte strobe. An MSI-X
 message is one beat at the message address with the data dword in lanes
 4 x ``awaddr[4:2]`` and a 4-byte strobe. At most 16 writes are unacknowledged.
 
-While ``bus_master_enable`` is low no new AR or AW is issued; transactions
-already issued complete.
+From the cycle after ``bus_master_enable`` falls until it rises again, no new AR
+or AW is issued. Transactions already issued complete.
 
 The block cannot tell a stale response from a new one, so the AXI bridge and the
 FTL must be reset by the same reset as the block.
@@ -284,10 +285,11 @@ reason      condition
 MSI-X table
 ~~~~~~~~~~~
 
-Each vector's entry is four dwords: message address low (bits 1:0 are ignored),
-message address high, message data, vector control (bit 0 mask). Mask bits reset
-to 1. Entries are kept across a controller reset. An entry's address and data
-read back undefined until written. Table dwords past vector 32 read 0.
+Each vector's entry is four dwords: message address low (bits 1:0 read back as
+written and are not used), message address high, message data, vector control
+(bit 0 mask). Mask bits reset to 1. Entries are kept across a controller reset.
+An entry's address and data read back undefined until written. Table dwords past
+vector 32 read 0.
 
 Controller states
 -----------------
@@ -306,19 +308,29 @@ CC.SHN written 01/10   CSTS.SHST = 01, I/O SQs are no longer fetched (admin
                        outstanding command, flushes the media and writes
                        SHUTDOWN_DONE; then SHST = 10.
 CC.EN 1 to 0           Fetch, dispatch and new host reads and writes stop at
-                       once; bursts already started finish. The block raises
-                       ``media_abort_req`` and logs event 5. When the FTL has
-                       acknowledged, firmware has written RESET_ACK, every
-                       host read and write has its response and every started
-                       Write chunk has left on ``m_axis_h2m``, the block clears
-                       every queue, tag, fence and pending interrupt and then
-                       clears CSTS.RDY, CSTS.SHST and CSTS.CFS. No host write is
-                       issued once RDY is 0. CC, AQA, ASQ, ACQ, the MSI-X table
-                       and firmware configuration keep their values.
-fatal error            CSTS.CFS = 1, fetch stops, event 6. After a fetch read
-                       error no fetched command is dispatched either, because
-                       the failed read left entries that no consume covers.
-                       The host recovers with CC.EN 1 to 0.
+                       the end of the cycle in which ``media_abort_req``
+                       rises, so an AR, an AW or a media command can still be
+                       raised in that cycle. Bursts already started finish.
+                       The block raises ``media_abort_req`` and logs event 5.
+                       When the FTL has acknowledged, firmware has written
+                       RESET_ACK, every host read and write has its response
+                       and every started Write chunk has left on
+                       ``m_axis_h2m``, the block clears every queue, tag,
+                       fence and pending interrupt and then clears CSTS.RDY,
+                       CSTS.SHST and CSTS.CFS. No host write is issued once
+                       RDY is 0. CC, AQA, ASQ, ACQ, the MSI-X table and
+                       firmware configuration keep their values. CC.EN written
+                       1 during the reset takes effect when the reset ends. A
+                       host can do so when CC.EN was cleared before CSTS.RDY
+                       became 1, because RDY then already reads 0.
+fatal error            CSTS.CFS = 1, fetch stops, event 6. From the second
+                       cycle after a fetch read beat with an error response,
+                       no command is released from fetch order, because the
+                       failed read left entries that no consume covers.
+                       Commands released before then may still reach the FTL
+                       or the mailbox. Completions of commands already
+                       dispatched may or may not be written. The host
+                       recovers with CC.EN 1 to 0.
 ``rst``                Every register returns to its reset value; MSI-X mask bits
                        are 1; nothing is in flight; no H2M credit is held. The
                        AXI bridge, the FTL and firmware are reset with the
@@ -333,8 +345,8 @@ Command processing
 
 The block fetches SQs round robin, keeping one SQ for up to 2^AB commands (AB
 from firmware, 7 means no limit), and reads up to four entries at a time. While
-media commands wait to be dispatched, I/O SQs are fetched only while more than
-four tags are free, so that commands on the admin SQ always find a tag. An SQ
+media commands wait to be dispatched, an I/O fetch never takes any of the last
+four free tags, so that commands on the admin SQ always find a tag. An SQ
 is skipped while its CQ has no free slot that is not already promised to a
 fetched command, so a full CQ holds no tags and stalls only its own SQs. SQHD in
 an entry covers at least the command it completes.
@@ -384,6 +396,9 @@ dword   contents
 The phase tag is 1 on the first pass through a new CQ and inverts at each wrap.
 The host never clears entries, and the block never reads them.
 
+In the entries of one SQ, taken in the order they are written, SQHD never goes
+back while the SQ exists.
+
 SQHD frees SQ slots, not commands. A slot that SQHD has passed can be refilled
 while the command that was fetched from it is still executing, so a CID stays in
 use until its own completion has been consumed, and host software must not derive
@@ -401,6 +416,12 @@ unmasked, the function mask is 0 and MSI-X is enabled, and the bit then clears. 
 message is sent only after the entries it reports were written, and one message
 may cover many entries.
 
+Masking does not recall a message that the block has already chosen to send, and
+such a message can wait behind other writes for any number of cycles. After the
+response of a write that sets a vector's mask bit, at most one message AW for that
+vector is raised. From the cycle in which ``msix_function_mask`` rises or
+``msix_enable`` falls, at most one message AW is raised.
+
 Firmware registers
 ------------------
 
@@ -412,7 +433,7 @@ offset   name            acc   fields
 0x008    FW_IRQ_STATUS   RO    mailbox not empty 0, event log not empty 1
 0x00C    FW_IRQ_ENABLE   RW    same bits; ``fw_irq`` = OR of status AND enable
 0x010    NS_CFG          RW    LBADS 3:0 (9 to 12, reset 9)
-0x014    NN              RW    number of namespaces (reset 1)
+0x014    NN              RW    number of namespaces 31:0 (reset 1)
 0x018    ARB_CFG         RW    AB 2:0 (reset 0)
 0x01C    COAL_CFG        RW    THR 7:0, TIME 15:8 (reset 0)
 0x020    TICK_DIV        RW    prescaler 15:0, a tick every value + 1 cycles (reset 33,299)
@@ -428,7 +449,7 @@ offset   name            acc   fields
 0x108    POST_DW0        RW    DW0
 0x10C    POST_GO         WO    write: post the completion
 0x110    POST_RESULT     RO    busy 0, CQ full 1 (deferred post refused)
-0x140    QOP_BASE_LO     RW    ring base 31:12 (bits 11:0 ignored)
+0x140    QOP_BASE_LO     RW    ring base 31:12, bits 11:0 read 0
 0x144    QOP_BASE_HI     RW    ring base 63:32
 0x148    QOP_ARG         RW    size (zero-based) 15:0, CQID or vector 21:16, IEN 24
 0x14C    QOP_CMD         WO    opcode 2:0 (1 create SQ, 2 create CQ, 3 delete SQ,
@@ -503,11 +524,14 @@ A write of NS_CFG.LBADS while Reads or Writes are outstanding may fail some of t
 with Invalid Field in Command, because the block sizes a command both when it is
 fetched and when it is checked.
 
-Delete SQ stops fetching from the SQ at once and returns OK. Commands already
-fetched from it complete normally; when the last completes (or at once if none is
-outstanding) the SQ is removed and event 2 is logged. Firmware posts the Delete
-I/O SQ completion after that event. Delete CQ is refused while any SQ, including
-one being deleted, maps to it.
+Delete SQ returns OK and stops fetching from the SQ. Once QOP_RESULT.busy reads
+0, at most one more fetch read of the SQ is issued, for entries that the block had
+already taken from it, and every command fetched from the SQ completes normally.
+When the completion of the last one is posted (or at once if none is outstanding),
+the SQ is removed and event 2 is logged, without waiting for that completion's
+entry to be written. Every entry posted after the event is written after that
+entry, so firmware posts the Delete I/O SQ completion after the event. Delete CQ is
+refused while any SQ, including one being deleted, maps to it.
 
 A new queue starts at head 0, tail 0 and phase 1 whatever the queue held before.
 

@@ -246,7 +246,8 @@ aer_small_cq    A deferred AER on a 2-entry admin CQ while other admin commands 
                 and its deferred post retried while that CQ is full.
 msix            A masked vector sets its PBA bit and sends one message on unmask,
                 coalescing by a threshold of 4, and the function mask.
-bus_master      No AR or AW is accepted while ``bus_master_enable`` is low.
+bus_master      No AR or AW is accepted once ``bus_master_enable`` has been low for 100
+                cycles.
 shutdown        CC.SHN with traffic in flight reaches SHST = 10, then a controller reset.
 namespaces      Three namespaces with 4 KiB blocks: NSID and length rejections, a 128 KiB
                 Write, then traffic up to 64 KiB.
@@ -292,9 +293,9 @@ review_h2m_read_error     A 4 KiB Write whose host data read answers SLVERR on o
 review_reset_waits_fw     29 commands held by firmware and the FTL, then CC.EN cleared
                           while firmware answers RESET_ACK 3,000 cycles late. Until then
                           CSTS.RDY reads 1, FW_STATUS shows state 3, BUSY_TAGS keeps every
-                          held tag, no host read is accepted and a new doorbell is not
-                          fetched. RDY reads 0 only after RESET_ACK, and BUSY_TAGS is then
-                          0.
+                          held tag, no host read is accepted after the first 200 cycles
+                          and a new doorbell is not fetched. RDY reads 0 only after
+                          RESET_ACK, and BUSY_TAGS is then 0.
 review_defer_unblocks     Three AERs and an Identify on a 4-entry admin CQ. Firmware defers
                           the AERs and the Identify completes with no CQ head doorbell.
                           Then a 2-entry I/O CQ is filled so that its SQ is credit-blocked,
