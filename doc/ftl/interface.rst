@@ -108,9 +108,10 @@ Read or Write with (SLBA + NLB) >>               LBA Out of Range              0
 ===============================================  ============================  ========
 
 NLB comes from ``s_media_cmd_len`` ((NLB + 1) << LBADS), and the sum is taken on
-the full 64-bit SLBA. Every status in this specification is the 15-bit field
-{DNR, M, CRD, SCT, SC}, and every error the FTL reports sets DNR, because a retry
-meets the same condition.
+the full 64-bit SLBA and does not wrap, so a sum past 2^64 - 1 is out of range.
+Every status in this specification is the 15-bit field {DNR, M, CRD, SCT, SC},
+and every error the FTL reports sets DNR, because a retry meets the same
+condition.
 
 Reads
 ~~~~~
@@ -174,12 +175,14 @@ On ``media_abort_req`` the FTL finishes any packet in progress on
 dropped Read, pads every page position a dropped Write holds but has not written to
 the map (once the position's merge read or fill has finished), and raises
 ``media_abort_ack``. It takes ``s_axis_h2m`` under the 16-cycle rule before,
-during and after the abort, and discards every packet of a dropped tag. While the
-request is high ``s_media_cmd_ready`` is high whatever ENABLE and PAUSE say, a
-command taken then is dropped with no done, and the acknowledge rises only while
-no command is offered. Units already written to the map stay and are programmed.
-Flash and map operations in flight finish inside the FTL, cut off from their
-tags. Credits are kept. The FTL lowers the acknowledge after the request falls.
+during and after the abort, and discards every packet of a dropped tag. From the
+second cycle of the request until it falls, ``s_media_cmd_ready`` is high, and no
+rule that holds it low at other times (ENABLE, PAUSE) applies. A command taken
+while the request is high is dropped with no done, and the acknowledge rises only
+while no command is offered. Units already written to the map stay and are
+programmed. Flash and map operations in flight finish inside the FTL, cut off from
+their tags. Credits are kept. The FTL lowers the acknowledge after the request
+falls.
 
 Flash port
 ----------
@@ -375,6 +378,10 @@ offset   name             acc   fields
 0x188    EVT_POP          WO    write: drop the event at EVT_HEAD
 =======  ===============  ====  ================================================================
 
+FTL_STATUS.IDLE is 1 while ``media_abort_req`` is low, no command, map, flash, GC,
+raw, range or flush-all work is in progress and no stream has a page open. A
+relocate or release that waits for its turn is not work in progress.
+
 Counters reset to 0 on ``rst`` only and wrap. The failure counters count every
 event of their type, including events the log drops.
 
@@ -484,9 +491,13 @@ raw program     program the page at GCOP_TARGET (unit field ignored), units in
 raw erase       erase the block at GCOP_TARGET (superblock and die)
 ==============  ========================================================================
 
+A relocate written while ENABLE is 0 or PAUSE is 1 stays busy until ENABLE is 1
+and PAUSE is 0, unless a map memory error has stopped GC, which refuses it.
+
 Raw operations need a FIRMWARE superblock while the FTL is enabled. While it is
-disabled, raw read and raw erase take any superblock, which is how firmware
-rebuilds the map from flash after a power loss. Any other target is refused.
+disabled (FTL_STATUS.ENABLED 0), raw read and raw erase take any superblock, which
+is how firmware rebuilds the map from flash after a power loss, and raw program
+still takes only a FIRMWARE one. Any other target is refused.
 Raw programs of one block must go in page order. A raw program needs a buffer
 slot for each of its units and can wait while host traffic holds the shared
 slots, so firmware pauses the FTL when it needs one promptly.

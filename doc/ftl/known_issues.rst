@@ -66,8 +66,9 @@ Checks not run
 * Layout, equivalence and netlist tests of the FTL were not run; only
   ``make ftl-synth``.
 * The specification leaves open how the unit counters treat pad units and failed
-  Reads, what happens when the sequence counter wraps, and whether a 64-bit
-  overflow of SLBA + NLB counts as out of range; the tests check none of these.
+  Reads and what happens when the sequence counter wraps, and the tests check
+  neither. No test sends a Read or Write whose SLBA + NLB passes 2^64 - 1, which
+  the specification makes out of range.
 
 Weaknesses
 ----------
