@@ -240,25 +240,25 @@ leaves host memory unchanged.
 Host registers (BAR0)
 ---------------------
 
-=============  ======  ====  ==================================================
-offset         name    acc   fields
-=============  ======  ====  ==================================================
-0x0000         CAP     RO    64-bit, values below
-0x0008         VS      RO    0x0001_0400 (1.4.0)
-0x000C         INTMS   RO    0 (MSI-X only)
-0x0010         INTMC   RO    0
-0x0014         CC      RW    EN 0, CSS 6:4, MPS 10:7, AMS 13:11, SHN 15:14,
-                             IOSQES 19:16, IOCQES 23:20
-0x001C         CSTS    RO    RDY 0, CFS 1, SHST 3:2
-0x0024         AQA     RW    ASQS 11:0, ACQS 27:16 (zero-based)
-0x0028         ASQ     RW    64-bit, bits 11:0 read 0
-0x0030         ACQ     RW    64-bit, bits 11:0 read 0
-0x1000 + 8y    SQyTDBL WO    SQ y tail, bits 15:0
-0x1004 + 8y    CQyHDBL WO    CQ y head, bits 15:0
-0x2000 + 16v   MSI-X   RW    table entry of vector v (0 to 32)
-0x3000         PBA     RO    pending bits of vectors 0 to 31
-0x3004         PBA     RO    bit 0 pending bit of vector 32
-=============  ======  ====  ==================================================
+=============  =======  ====  ==================================================
+offset         name     acc   fields
+=============  =======  ====  ==================================================
+0x0000         CAP      RO    64-bit, values below
+0x0008         VS       RO    0x0001_0400 (1.4.0)
+0x000C         INTMS    RO    0 (MSI-X only)
+0x0010         INTMC    RO    0
+0x0014         CC       RW    EN 0, CSS 6:4, MPS 10:7, AMS 13:11, SHN 15:14,
+                              IOSQES 19:16, IOCQES 23:20
+0x001C         CSTS     RO    RDY 0, CFS 1, SHST 3:2
+0x0024         AQA      RW    ASQS 11:0, ACQS 27:16 (zero-based)
+0x0028         ASQ      RW    64-bit, bits 11:0 read 0
+0x0030         ACQ      RW    64-bit, bits 11:0 read 0
+0x1000 + 8y    SQyTDBL  WO    SQ y tail, bits 15:0
+0x1004 + 8y    CQyHDBL  WO    CQ y head, bits 15:0
+0x2000 + 16v   MSI-X    RW    table entry of vector v (0 to 32)
+0x3000         PBA      RO    pending bits of vectors 0 to 31
+0x3004         PBA      RO    bit 0 pending bit of vector 32
+=============  =======  ====  ==================================================
 
 CAP fields: MQES 15:0 = 1023, CQR 16 = 1, AMS 18:17 = 0, TO 31:24 = 20 (10 s),
 DSTRD 35:32 = 0, NSSRS 36 = 0, CSS 44:37 = 0x01 (NVM command set), BPS 45 = 0,
@@ -346,7 +346,9 @@ Command processing
 The block fetches SQs round robin, keeping one SQ for up to 2^AB commands (AB
 from firmware, 7 means no limit), and reads up to four entries at a time. While
 media commands wait to be dispatched, an I/O fetch never takes any of the last
-four free tags, so that commands on the admin SQ always find a tag. An SQ
+four free tags, so that commands on the admin SQ find a tag. The block sees a
+wait two cycles after it starts, and a fetch that begins in those two cycles
+can still take them. An SQ
 is skipped while its CQ has no free slot that is not already promised to a
 fetched command, so a full CQ holds no tags and stalls only its own SQs. SQHD in
 an entry covers at least the command it completes.
@@ -355,18 +357,18 @@ Read (0x02), Write (0x01) and Flush (0x00) on an I/O queue go to the FTL after
 these checks, in this order. A failing command completes with the status below
 (DNR set except for Data Transfer Error) and never reaches the FTL.
 
-=================================================  ==========================  ======
-check                                              status                      code
-=================================================  ==========================  ======
-FUSE != 0 or PSDT != 0                             Invalid Field in Command    0x02
-NSID not in 1..NN (Flush also takes 0xFFFFFFFF)    Invalid Namespace or Format 0x0B
-Read or Write longer than 128 KiB                  Invalid Field in Command    0x02
-PRP1 bits 1:0 not 0                                PRP Offset Invalid          0x13
-two pages and PRP2 bits 11:0 not 0                 PRP Offset Invalid          0x13
-list (over two pages) and PRP2 bits 2:0 not 0      PRP Offset Invalid          0x13
-a PRP list entry used with bits 11:0 not 0         PRP Offset Invalid          0x13
-error response to a PRP list read                  Data Transfer Error         0x04
-=================================================  ==========================  ======
+=================================================  ===========================  ======
+check                                              status                       code
+=================================================  ===========================  ======
+FUSE != 0 or PSDT != 0                             Invalid Field in Command     0x02
+NSID not in 1..NN (Flush also takes 0xFFFFFFFF)    Invalid Namespace or Format  0x0B
+Read or Write longer than 128 KiB                  Invalid Field in Command     0x02
+PRP1 bits 1:0 not 0                                PRP Offset Invalid           0x13
+two pages and PRP2 bits 11:0 not 0                 PRP Offset Invalid           0x13
+list (over two pages) and PRP2 bits 2:0 not 0      PRP Offset Invalid           0x13
+a PRP list entry used with bits 11:0 not 0         PRP Offset Invalid           0x13
+error response to a PRP list read                  Data Transfer Error          0x04
+=================================================  ===========================  ======
 
 The length is (NLB + 1) << LBADS. The last entry of a PRP list page is a pointer
 to the next list page only when more than one list entry remains to be read; a

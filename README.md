@@ -49,8 +49,8 @@ coalescing. It is written in Verilog-2005 for one 333 MHz clock on ASAP7.
   a command that waits for a list slot, a list read or stream room never holds
   back one that does not need it. Writes hold at most four of the eight list
   slots. Every other command goes to a firmware mailbox,
-  which never waits for media dispatch. While media commands wait, an I/O fetch
-  never takes any of the last four free tags, which stay for admin commands.
+  which never waits for media dispatch. While media commands wait, I/O fetches
+  leave the last four free tags for admin commands.
 - PRP1, PRP2 and chained PRP lists for 4 KiB pages, up to 128 KiB per command.
   Lists of up to three entries live in the command store, so 128 Reads of 16 KiB
   can all be at the FTL; longer lists take one of 8 pool slots.
