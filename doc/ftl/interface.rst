@@ -477,9 +477,9 @@ ignored.
 operation       action
 ==============  ========================================================================
 relocate        collect the CLOSED superblock at GCOP_TARGET next, as the victim after
-                the current one, whatever the watermarks; the operation ends when the
-                collector has taken the request, and a target that is not CLOSED is
-                refused
+                the current one, whatever the watermarks; the operation ends when
+                that superblock has been collected and erased (RESULT 2 if an erase
+                failed), and a target that is not CLOSED is refused
 release         erase the PARKED superblock at GCOP_TARGET and return it to the
                 free FIFO, whatever its VPC, because firmware has decided that its
                 remaining units are dead
