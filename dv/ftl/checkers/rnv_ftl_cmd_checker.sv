@@ -221,8 +221,10 @@ module rnv_ftl_cmd_checker (
     a_done_tag :
     assert property (@(posedge clk) disable iff (rst) m_media_done_valid && !media_abort_req |-> at_ftl[m_media_done_tag]);
 
+    // A done offered before the request was seen may rise in its first cycle
     a_done_quiet_abort :
-    assert property (@(posedge clk) disable iff (rst) $rose(m_media_done_valid) |-> !media_abort_req);
+    assert property (@(posedge clk) disable iff (rst)
+        $rose(m_media_done_valid) |-> !(media_abort_req && $past(media_abort_req)));
 
     // A step picked just before the abort rose may still raise its packet request
     a_rout_quiet_abort :
