@@ -786,7 +786,11 @@ Interfaces inside the command path
 These connect the command front end, host data and the buffer.
 
 ``chk`` asks, at the first beat of each H2M packet, whether the chunk is kept
-(a Write's tag, at the FTL, chunk inside the command) and where it lands. Host
+(a Write's tag, at the FTL, chunk inside the command) and where it lands. A
+``chk`` that names the Write still in the command checks waits until the checks
+hand it on, at most six cycles, because a Flush or FUA Write without room is
+never taken and the hand-on goes ahead of unit finishes. A ``chk`` that names any
+other command still in the checks is answered at once with a sink. Host
 data takes the slot that the buffer offers on ``hsl`` against one of its
 reservations, writes the packet's beats from beat ``16 x chk_rsp_first`` on, and
 reports the end on ``hin``. A flagged chunk, or one that ended early or late, is

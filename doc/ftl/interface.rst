@@ -112,6 +112,14 @@ the full 64-bit SLBA. Every status in this specification is the 15-bit field
 {DNR, M, CRD, SCT, SC}, and every error the FTL reports sets DNR, because a retry
 meets the same condition.
 
+The FTL works on at most eight Flushes and Writes with FUA at a time. While it
+works on eight and no abort is requested, ``s_media_cmd_ready`` is low whenever
+the offered command is a Flush or a Write with FUA, and other commands are taken
+as usual. The ready is high for such a command again, the other conditions
+allowing, by the cycle in which the done of one of the eight is first offered. A
+command that finds no room therefore waits on the port and is never taken and then
+held, so the checks of a taken command never hold back a packet of its tag.
+
 Reads
 ~~~~~
 

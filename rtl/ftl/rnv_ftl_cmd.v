@@ -148,7 +148,9 @@ module rnv_ftl_cmd (
     wire new_flush;
     wire new_read;
     wire intake_idle;
+    wire intake_write;
     wire [`RNV_FTL_TAG_W-1:0] intake_tag;
+    wire flush_queue_room;
     wire ctx_busy;
     wire ctx_rd_valid;
     wire [`RNV_FTL_TAG_W-1:0] ctx_rd_tag;
@@ -205,6 +207,7 @@ module rnv_ftl_cmd (
         .map_fatal         (map_fatal),
         .read_only         (read_only),
         .aborting          (aborting),
+        .flush_queue_room  (flush_queue_room),
         .new_valid         (new_valid),
         .new_ready         (new_ready),
         .new_tag           (new_tag),
@@ -219,11 +222,15 @@ module rnv_ftl_cmd (
         .new_flush         (new_flush),
         .new_read          (new_read),
         .intake_idle       (intake_idle),
+        .intake_write      (intake_write),
         .intake_tag        (intake_tag)
     );
 
     // A Read enters the context and the unit queue together
     assign new_ready = tags_ready && (!new_read || read_ready);
+
+    // Match a chunk check against the command in the checks
+    wire chk_intake = !intake_idle && (intake_tag == chk_req_tag);
 
     // Tag context and dones
     rnv_ftl_cmd_tags u_tags (
@@ -243,7 +250,8 @@ module rnv_ftl_cmd (
         .new_status         (new_status),
         .new_done           (new_done),
         .new_flush          (new_flush),
-        .chk_hold           (!intake_idle && (intake_tag == chk_req_tag)),
+        .chk_hold           (chk_intake && intake_write),
+        .chk_sink           (chk_intake && !intake_write),
         .chk_req_valid      (chk_req_valid),
         .chk_req_ready      (chk_req_ready),
         .chk_req_tag        (chk_req_tag),
@@ -274,6 +282,7 @@ module rnv_ftl_cmd (
         .hfl_req_ready      (hfl_req_ready),
         .hfl_req_streams    (hfl_req_streams),
         .hfl_done_valid     (hfl_done_valid),
+        .flush_queue_room   (flush_queue_room),
         .tags_idle          (tags_idle)
     );
 

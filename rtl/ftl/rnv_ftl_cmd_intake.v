@@ -19,6 +19,7 @@ module rnv_ftl_cmd_intake (
     input  wire                            map_fatal,
     input  wire                            read_only,
     input  wire                            aborting,
+    input  wire                            flush_queue_room,
     output wire                            new_valid,
     input  wire                            new_ready,
     output wire [    `RNV_FTL_TAG_W-1:0]   new_tag,
@@ -33,6 +34,7 @@ module rnv_ftl_cmd_intake (
     output wire                            new_flush,
     output wire                            new_read,
     output wire                            intake_idle,
+    output wire                            intake_write,
     output wire [    `RNV_FTL_TAG_W-1:0]   intake_tag
 );
 
@@ -87,13 +89,19 @@ module rnv_ftl_cmd_intake (
         live_reg <= !rst;
     end
 
-    // Take every command while an abort is pending, so an offered one is dropped
-    assign s_media_cmd_ready = open && (aborting ? !busy : (cfg_enable && !cfg_pause && !busy));
-
-    // Capture the command
+    // Decode the offered command
     wire op_read = (s_media_cmd_opcode == `RNV_FTL_OPC_READ);
     wire op_write = (s_media_cmd_opcode == `RNV_FTL_OPC_WRITE);
     wire op_flush = (s_media_cmd_opcode == `RNV_FTL_OPC_FLUSH);
+    wire needs_flush_room = op_flush || (op_write && s_media_cmd_cdw12[FUA_BIT]);
+
+    // Take every command while an abort is pending, so an offered one is dropped.
+    // A Flush or FUA Write without room in the flush queue waits on the port rather than in
+    // the checks, where it would hold back the chunk checks of its tag and with them H2M.
+    assign s_media_cmd_ready = open && (aborting ? !busy :
+                                        (cfg_enable && !cfg_pause && !busy && (flush_queue_room || !needs_flush_room)));
+
+    // Capture the command
 
     always @(posedge clk) begin
         if (cmd_take) begin
@@ -198,6 +206,7 @@ module rnv_ftl_cmd_intake (
     assign new_read = (op_reg == KIND_READ);
 
     assign intake_idle = !busy;
+    assign intake_write = (op_reg == KIND_WRITE);
     assign intake_tag = tag_reg;
 
 endmodule

@@ -19,6 +19,7 @@ module rnv_ftl_cmd_tags (
     input  wire                            new_done,
     input  wire                            new_flush,
     input  wire                            chk_hold,
+    input  wire                            chk_sink,
     input  wire                            chk_req_valid,
     output wire                            chk_req_ready,
     input  wire [    `RNV_FTL_TAG_W-1:0]   chk_req_tag,
@@ -49,6 +50,7 @@ module rnv_ftl_cmd_tags (
     input  wire                            hfl_req_ready,
     output wire [ `RNV_FTL_STREAMS_W-1:0]  hfl_req_streams,
     input  wire                            hfl_done_valid,
+    output wire                            flush_queue_room,
     output wire                            tags_idle
 );
 
@@ -116,6 +118,7 @@ module rnv_ftl_cmd_tags (
     // Static context, read by chk first and by the unit scheduler
     reg              chk_busy_reg;
     reg              chk_read_reg;
+    reg              chk_sink_reg;
     reg [ TAG_W-1:0] chk_tag_reg;
     reg [CHUNK_W-1:0] chk_chunk_reg;
 
@@ -124,7 +127,9 @@ module rnv_ftl_cmd_tags (
     wire [WORD_W-1:0] a_wr_data;
     wire new_take = new_valid && new_ready;
 
-    // A chunk can arrive while its command is still in the checks; its chk waits for them
+    // A chunk can arrive while its Write is still in the checks; its chk waits for them.
+    // A chunk of any other command in the checks is sunk, because its row still holds the
+    // tag's previous command.
     assign chk_req_ready = open && !chk_busy_reg && !chk_hold;
     assign ctx_busy = chk_take;
 
@@ -185,9 +190,10 @@ module rnv_ftl_cmd_tags (
         if (chk_take) begin
             chk_tag_reg   <= chk_req_tag;
             chk_chunk_reg <= chk_req_chunk;
+            chk_sink_reg  <= chk_sink;
         end
         if (chk_read_reg) begin
-            chk_keep_reg  <= chunk_keep;
+            chk_keep_reg  <= chunk_keep && !chk_sink_reg;
             chk_first_reg <= chunk_first;
             chk_count_reg <= chunk_count;
         end
@@ -300,12 +306,28 @@ module rnv_ftl_cmd_tags (
     // Flushes and FUA Writes in flight never outnumber the flush queue, so a finished FUA
     // Write always finds room and the unit counter never waits.
     reg [FLUSH_LOG:0] fua_reg;
+    reg               room_reg;
 
     wire new_fua_write = (new_kind == KIND_WRITE) && new_fua;
     wire flush_room = ({1'b0, fua_reg} + {1'b0, flush_count}) < FLUSH_DEPTH;
+    wire flush_last = ({1'b0, fua_reg} + {1'b0, flush_count}) == (FLUSH_DEPTH - 1'b1);
+    wire room_claim = new_take && (new_flush || new_fua_write);
 
-    assign fin_ready = open;
-    assign new_ready = open && !rmw_valid_reg && ((!new_flush && !new_fua_write) || flush_room) && !aborting;
+    // Register the room for the command port, counting a claim in this cycle. The port lets
+    // a Flush or FUA Write in only with room, so the checks never hold one.
+    always @(posedge clk) begin
+        if (rst) begin
+            room_reg <= 1'b0;
+        end else begin
+            room_reg <= flush_room && !(room_claim && flush_last);
+        end
+    end
+
+    assign flush_queue_room = room_reg;
+
+    // Give the checks the count memory ahead of finished units, so a command waits one cycle at most
+    assign fin_ready = open && !new_valid;
+    assign new_ready = open && !rmw_valid_reg && !aborting;
 
     rnv_ram_1r1w #(
         .DEPTH (NUM_TAGS),

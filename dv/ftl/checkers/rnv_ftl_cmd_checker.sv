@@ -63,6 +63,7 @@ module rnv_ftl_cmd_checker (
 );
 
     localparam CHK_LIMIT = 8;
+    localparam CHK_HOLD_LIMIT = 6;
     localparam LOCK_LIMIT = 8;
     localparam ENTRY_LIMIT = `RNV_FTL_MAP_OPS - 2 * `RNV_FTL_MAP_OPS_KEPT;
 
@@ -75,6 +76,7 @@ module rnv_ftl_cmd_checker (
     int       locks;
     int       entries;
     int       chk_wait;
+    int       chk_held;
     bit       chk_open;
     bit       hfl_open;
     int       gfn_open;
@@ -103,6 +105,7 @@ module rnv_ftl_cmd_checker (
             locks    <= 0;
             entries  <= 0;
             chk_wait <= 0;
+            chk_held <= 0;
             chk_open <= 1'b0;
             hfl_open <= 1'b0;
             gfn_open <= 0;
@@ -154,6 +157,7 @@ module rnv_ftl_cmd_checker (
             end else if (chk_open) begin
                 chk_wait <= chk_wait + 1;
             end
+            chk_held <= (chk_req_valid && !chk_req_ready) ? chk_held + 1 : 0;
             if (hfl_req_valid && hfl_req_ready) begin
                 hfl_open <= 1'b1;
             end else if (hfl_done_valid) begin
@@ -261,7 +265,10 @@ module rnv_ftl_cmd_checker (
     a_position_new :
     assert property (@(posedge clk) disable iff (rst) hp_rsp_valid |-> !position_owed[hp_rsp_slot]);
 
-    // Chk within eight cycles, one flush and one fence flip at a time
+    // Chk taken within six cycles and answered within eight, one flush and one fence flip at a time
+    a_chk_hold_bound :
+    assert property (@(posedge clk) disable iff (rst) chk_held <= CHK_HOLD_LIMIT);
+
     a_chk_bound :
     assert property (@(posedge clk) disable iff (rst) chk_wait <= CHK_LIMIT);
 
@@ -274,6 +281,31 @@ module rnv_ftl_cmd_checker (
     // A fill names at least one sector
     a_merge_sectors :
     assert property (@(posedge clk) disable iff (rst) merge_req_valid |-> merge_req_sectors != 0);
+
+endmodule
+
+// Tag context and flush queue
+module rnv_ftl_cmd_tags_checker (
+    input logic clk,
+    input logic rst,
+    input logic new_valid,
+    input logic new_ready,
+    input logic room_claim,
+    input logic flush_room,
+    input logic flush_push,
+    input logic flush_in_ready
+);
+
+    // A command in the checks waits one cycle at most for the context
+    a_new_prompt :
+    assert property (@(posedge clk) disable iff (rst) new_valid && !new_ready |=> !new_valid || new_ready);
+
+    // A Flush or FUA Write always finds room, and the queue never overflows
+    a_room_claim :
+    assert property (@(posedge clk) disable iff (rst) room_claim |-> flush_room);
+
+    a_flush_push_room :
+    assert property (@(posedge clk) disable iff (rst) flush_push |-> flush_in_ready);
 
 endmodule
 
@@ -299,7 +331,10 @@ module rnv_ftl_cmd_units_checker (
     input logic                             hrd_rsp_valid,
     input logic [`RNV_FTL_SLOT_W-1:0]       hrd_rsp_slot,
     input logic                             merge_done_valid,
-    input logic [`RNV_FTL_SLOT_W-1:0]       merge_done_slot
+    input logic [`RNV_FTL_SLOT_W-1:0]       merge_done_slot,
+    input logic                             flag_event,
+    input logic                             flag_valid_reg,
+    input logic                             flag_pop
 );
 
     wire pick = pick_unit || pick_hit;
@@ -316,7 +351,12 @@ module rnv_ftl_cmd_units_checker (
                  !(opq_rsp_valid && opq_out_slot == picked) && !(hrd_rsp_valid && hrd_rsp_slot == picked) &&
                  !(merge_done_valid && merge_done_slot == picked));
 
+    // A flagged chunk's finish is sent before the next one
+    a_flag_taken :
+    assert property (@(posedge clk) disable iff (rst) flag_event |-> !flag_valid_reg || flag_pop);
+
 endmodule
 
 bind rnv_ftl_cmd rnv_ftl_cmd_checker u_checker (.*);
+bind rnv_ftl_cmd_tags rnv_ftl_cmd_tags_checker u_checker (.*);
 bind rnv_ftl_cmd_units rnv_ftl_cmd_units_checker u_checker (.*);
