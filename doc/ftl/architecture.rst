@@ -1053,7 +1053,11 @@ These hold across units, and every interface above keeps them.
   superblocks for the GC and map streams. Reads, Flush, map misses and GC
   therefore progress while the host floods writes.
 * A superblock is erased only after its count reached zero, the scan ended, the
-  GC and map streams were flushed on ``gfl`` and a read fence on ``gfn`` is done.
+  host, GC and map streams were flushed on ``gfl`` and a read fence on ``gfn`` is
+  done. That flush waits only for positions already granted, whose units already
+  hold their data, and their map updates draw on the same reserve as the
+  collector's own. The flush that a collector short of slots asks for names the
+  GC and map streams only.
 * A failed page's slots are released only after every re-placement is decided and
   a read fence on ``afn`` is done.
 * Per die, programs within a block go out in page order, and a re-placed unit goes

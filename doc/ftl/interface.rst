@@ -430,10 +430,11 @@ hold. That room is the units left in the GC stream's open superblock plus the
 units of every superblock in the free FIFO, less one whole superblock held for
 the map stream. A data unit is moved when the map still names its PPN, and a map unit when
 the directory or its frame's clean copy does. Moved units take new sequence
-numbers. When the VPC reaches zero the scan stops, the GC and map streams are
-programmed, the victim's blocks are erased, its erase count rises by one, and it
-returns to the end of the free FIFO without the dies whose program or erase
-failed.
+numbers. When the VPC reaches zero the scan stops and the host, GC and map streams
+are flushed: their open pages are padded and every position granted so far is
+programmed, so that no unit loses its last programmed copy with the erase. The
+victim's blocks are then erased, its erase count rises by one, and it returns to
+the end of the free FIFO without the dies whose program or erase failed.
 
 While the free count is below GC_WM1.URGENT host writes are paced: for a victim with V valid units out of
 C, each relocated unit adds C - V to an accumulator and a host unit may take its

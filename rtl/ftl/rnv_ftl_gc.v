@@ -916,7 +916,10 @@ module rnv_ftl_gc (
     assign grel_slot = lane_rel_valid ? lane_rel_slot : raw_rel_slot;
 
     assign gfl_req_valid = live && gfl_valid_reg;
-    assign gfl_req_streams = `RNV_FTL_FLUSH_GC | `RNV_FTL_FLUSH_MAP;
+    // Program the host stream too before an erase, because a host unit that superseded a
+    // victim unit may still wait in an open page while the victim holds its only durable copy
+    assign gfl_req_streams = `RNV_FTL_FLUSH_GC | `RNV_FTL_FLUSH_MAP |
+                             ((state_reg == C_FLUSH_W) ? `RNV_FTL_FLUSH_HOST : {`RNV_FTL_STREAMS_W{1'b0}});
     assign gfn_req_valid = live && gfn_valid_reg;
 
     assign pace_valid = live && pace_valid_reg;

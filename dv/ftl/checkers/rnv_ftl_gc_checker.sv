@@ -170,6 +170,7 @@ module rnv_ftl_gc_checker (
     reg slot_open;
     reg fenced;
     reg flushed;
+    reg [`RNV_FTL_STREAMS_W-1:0] flush_streams;
 
     always @(posedge clk) begin
         if (rst) begin
@@ -180,11 +181,12 @@ module rnv_ftl_gc_checker (
             flushed    <= 1'b0;
         end else begin
             if (gfl_req_valid && gfl_req_ready) begin
-                flush_open <= 1'b1;
-                flushed    <= 1'b0;
+                flush_open    <= 1'b1;
+                flushed       <= 1'b0;
+                flush_streams <= gfl_req_streams;
             end else if (gfl_done_valid) begin
                 flush_open <= 1'b0;
-                flushed    <= 1'b1;
+                flushed    <= (flush_streams == (`RNV_FTL_FLUSH_HOST | `RNV_FTL_FLUSH_GC | `RNV_FTL_FLUSH_MAP));
             end
             if (gfn_req_valid && gfn_req_ready) begin
                 fence_open <= 1'b1;
@@ -208,7 +210,8 @@ module rnv_ftl_gc_checker (
     a_one_fence: assert property (@(posedge clk) disable iff (rst) gfn_req_valid |-> !fence_open);
     a_one_slot: assert property (@(posedge clk) disable iff (rst) gsl_req_valid |-> !slot_open);
 
-    // An erase follows the count reaching zero, the flush and the fence, on the victim only
+    // An erase follows the count reaching zero, a flush of every stream and the fence, on the
+    // victim only
     a_erase_fenced: assert property (@(posedge clk) disable iff (rst)
         gop_req_valid && (gop_req_op == `RNV_FTL_FOP_ERASE) && !gop_req_raw |->
         zero && fenced && flushed && (gop_req_page[`RNV_FTL_PPAGE_W-1:`RNV_FTL_PPAGE_W-`RNV_FTL_SB_W] == victim_sb));
