@@ -50,21 +50,23 @@
                                   c.slba, limit));
   endtask
 
-  // Wait until every submitted command is done
+  // Wait until every submitted command is done or dropped by an abort
   task automatic wait_idle(input int limit = 1000000);
     longint unsigned t0;
     t0 = cycle;
-    while (n_done < n_submitted && cycle < t0 + limit) @(posedge clk);
-    check(n_done == n_submitted, $sformatf("%0d of %0d commands have no done after %0d cycles", n_submitted - n_done,
-                                           n_submitted, limit));
-    if (n_done < n_submitted) begin
+    while (n_done + u_media.n_dropped < n_submitted && cycle < t0 + limit) @(posedge clk);
+    check(n_done + u_media.n_dropped == n_submitted,
+          $sformatf("%0d of %0d commands have no done after %0d cycles", n_submitted - n_done - u_media.n_dropped,
+                    n_submitted, limit));
+    if (n_done + u_media.n_dropped < n_submitted) begin
       longint unsigned t1;
       dump_state();
       // Tell a hang from a stall: wait as long again and say when the rest came
       t1 = cycle;
-      while (n_done < n_submitted && cycle < t1 + limit) @(posedge clk);
-      if (n_done == n_submitted) $display("[%0d] the last dones came %0d cycles after the limit", cycle, cycle - t1);
-      else $display("[%0d] %0d commands still have no done", cycle, n_submitted - n_done);
+      while (n_done + u_media.n_dropped < n_submitted && cycle < t1 + limit) @(posedge clk);
+      if (n_done + u_media.n_dropped == n_submitted)
+        $display("[%0d] the last dones came %0d cycles after the limit", cycle, cycle - t1);
+      else $display("[%0d] %0d commands still have no done", cycle, n_submitted - n_done - u_media.n_dropped);
     end
     // let the done watch see the last dones
     wait_cycles(2);

@@ -39,6 +39,7 @@ module tb_ftl_media (
     ftl_cmd c;
     int chunk;
     longint unsigned due;
+    bit filler;
   } chunk_start_t;
 
   ftl_cmd cmd_q[$];
@@ -83,10 +84,45 @@ module tb_ftl_media (
   bit [127:0] tag_m2h_busy;
   int max_outstanding = 128;
 
+  // Test hooks on chunk order and the done port
+  bit h2m_hold;
+  int h2m_allow_tag = -1;
+  // 0 one of the four oldest Writes, 1 the newest Write, 2 any Write at the FTL
+  int h2m_order;
+  bit done_block;
+
+  // Media abort: the request rises at abort_cycle and falls abort_fall_wait cycles after the acknowledge
+  longint unsigned abort_cycle = 64'hFFFF_FFFF_FFFF_FFFF;
+  int abort_fall_wait = 4;
+  int abort_ack_limit = 20000;
+  bit abort_on;
+  bit abort_first;
+  bit abort_acked;
+  longint unsigned abort_rise_cycle;
+  longint unsigned abort_ack_cycle;
+  longint unsigned abort_fall_cycle;
+  bit [127:0] abort_tags;
+  bit [127:0] abort_taken;
+  bit done_valid_last;
+  bit done_taken_last;
+  bit abort_ack_last;
+  int stat_aborts;
+  int stat_abort_with_done;
+  int stat_abort_done_early;
+  int stat_abort_done_after;
+  int stat_abort_dones;
+  int stat_abort_taken;
+  int n_dropped;
+
+  // Flush and FUA commands accepted and not yet done
+  int fua_flush_open;
+  int fua_flush_open_max;
+
   // Statistics
   longint unsigned stat_h2m_beats;
   longint unsigned stat_m2h_beats;
   longint unsigned stat_credits;
+  int stat_h2m_stalls;
   int stat_cmds;
   int stat_pkts_in;
   int stat_pkts_out;
@@ -125,7 +161,8 @@ module tb_ftl_media (
   // Tags whose done the block holds, updated every cycle from the state above
   logic [127:0] done_hold;
 
-  assign done_ready = done_rand && !done_hold[done_tag];
+  // Dones are taken whatever the hold during an abort, but never in the request's first cycle
+  assign done_ready = done_rand && !done_block && !abort_first && (abort_req || !done_hold[done_tag]);
 
   function automatic logic [127:0] hold_mask();
     logic [127:0] m;
@@ -141,12 +178,18 @@ module tb_ftl_media (
     ftl_cmd cand[$];
     foreach (wr_active[i]) begin
       if (wr_active[i].next_chunk < wr_active[i].nchunks) begin
+        if (h2m_hold && wr_active[i].tag != h2m_allow_tag) continue;
         if (wr_active[i].tag == h2m_hold_tag) return wr_active[i];
-        if (cand.size() < 4) cand.push_back(wr_active[i]);
+        if (cand.size() < 4 || h2m_order != 0) cand.push_back(wr_active[i]);
       end
     end
     if (cand.size() == 0) return null;
+    if (h2m_order == 1) return cand[$];
     return cand[$urandom_range(cand.size() - 1)];
+  endfunction
+
+  function automatic bit is_flush_or_fua(ftl_cmd c);
+    return c.opcode == OPC_FLUSH || (c.opcode == OPC_WRITE && c.fua);
   endfunction
 
   function automatic void prune_writes();
@@ -218,6 +261,10 @@ module tb_ftl_media (
     c.start_ev = next_event();
     tag_live[c.tag] = 1;
     stat_cmds++;
+    if (is_flush_or_fua(c)) begin
+      fua_flush_open++;
+      if (fua_flush_open > fua_flush_open_max) fua_flush_open_max = fua_flush_open;
+    end
     if (c.opcode == OPC_WRITE) begin
       if (c.exp_status == ST_OK) begin
         for (int s = 0; s < cmd_sectors(c); s++) disk_write_start(cmd_first_sector(c) + s, c.token, c.start_ev);
@@ -255,9 +302,37 @@ module tb_ftl_media (
     tag_live[c.tag] = 0;
     tag_cmd[c.tag] = null;
     tags_used--;
+    if (is_flush_or_fua(c)) fua_flush_open--;
     n_done++;
     if (status != ST_OK) n_bad_done++;
     done_log.push_back(c);
+  endfunction
+
+  // A command dropped by an abort gets no done. A dropped Write may have left any of its units written.
+  function automatic void drop_cmd(ftl_cmd c);
+    longint unsigned ev;
+    c.state = 4;
+    c.done_cycle = cycle;
+    ev = next_event();
+    if (c.opcode == OPC_WRITE && c.exp_status == ST_OK) begin
+      longint unsigned horizon;
+      horizon = oldest_read_start();
+      for (int s = 0; s < cmd_sectors(c); s++) disk_write_end(cmd_first_sector(c) + s, c.token, ev, 0, horizon);
+    end
+    reads_open.delete(c.serial);
+    for (int i = wr_active.size() - 1; i >= 0; i--) if (wr_active[i] == c) wr_active.delete(i);
+    if (is_flush_or_fua(c)) fua_flush_open--;
+    tag_live[c.tag] = 0;
+    tag_cmd[c.tag] = null;
+    tags_used--;
+    n_dropped++;
+  endfunction
+
+  // Stop starting chunks of the tags an abort drops, and finish the started ones as filler
+  function automatic void abort_chunks();
+    for (int i = wr_active.size() - 1; i >= 0; i--) if (abort_tags[wr_active[i].tag]) wr_active.delete(i);
+    foreach (start_q[i]) if (abort_tags[start_q[i].c.tag]) start_q[i].filler = 1;
+    if (h2m_active && abort_tags[h2m_cur.c.tag]) h2m_cur.filler = 1;
   endfunction
 
   always @(posedge clk) begin
@@ -280,6 +355,14 @@ module tb_ftl_media (
       done_offered = 0;
       tag_m2h_busy = '0;
       done_hold <= '0;
+      abort_on = 0;
+      abort_first <= 1'b0;
+      abort_acked = 0;
+      abort_tags = '0;
+      abort_taken = '0;
+      done_valid_last = 0;
+      done_taken_last = 0;
+      abort_ack_last = 0;
       cmd_valid <= 1'b0;
       cmd_tag <= '0;
       cmd_opcode <= '0;
@@ -299,14 +382,84 @@ module tb_ftl_media (
       done_rand <= 1'b0;
       abort_req <= 1'b0;
     end else begin
-      // Take a media command
+      // Take a media command; one taken during an abort is dropped with the rest
       if (cmd_valid && cmd_ready) begin
         on_accept(tag_cmd[cmd_tag]);
         cmd_valid <= 1'b0;
+        if (abort_req) begin
+          abort_tags[cmd_tag] = 1'b1;
+          abort_taken[cmd_tag] = 1'b1;
+          stat_abort_taken++;
+          abort_chunks();
+        end
       end
 
-      // Offer the next command on a free tag
-      if ((!cmd_valid || cmd_ready) && cmd_q.size() > 0 && tags_used < max_outstanding &&
+      // Raise the abort request at the chosen cycle
+      abort_first <= 1'b0;
+      if (!abort_on && abort_cycle == cycle) begin
+        abort_on = 1;
+        abort_acked = 0;
+        abort_first <= 1'b1;
+        abort_req <= 1'b1;
+        abort_rise_cycle = cycle;
+        abort_fall_cycle = 64'hFFFF_FFFF_FFFF_FFFF;
+        abort_taken = '0;
+        stat_aborts++;
+      end
+
+      // First cycle of the request: every tag at the FTL is dropped
+      if (abort_first) begin
+        abort_tags = '0;
+        for (int t = 0; t < 128; t++) if (tag_live[t]) abort_tags[t] = 1'b1;
+        abort_chunks();
+        if (done_valid && !done_valid_last) begin
+          stat_abort_with_done++;
+          $display("[%0d] abort %0d: the request and a done of tag %0d rose together", cycle, stat_aborts, done_tag);
+        end else if (done_valid) begin
+          stat_abort_done_early++;
+        end
+      end
+
+      // Acknowledge: only on a request, raised with no command offered and no packet in progress
+      if (abort_ack && !abort_ack_last) begin
+        check(abort_req, "media_abort_ack rose with no request");
+        check(!cmd_valid, "media_abort_ack rose while a media command was offered");
+        check((!m2h_active && !m2h_tvalid) || (m2h_active && m2h_tvalid && m2h_tready && m2h_tlast),
+              $sformatf("media_abort_ack rose inside an M2H packet of tag %0d", m2h_active ? m2h_tag : m2h_tid));
+        if (abort_req && !abort_acked) begin
+          abort_acked = 1;
+          abort_ack_cycle = cycle;
+          abort_fall_cycle = cycle + abort_fall_wait;
+          for (int t = 0; t < 128; t++) if (abort_tags[t] && tag_cmd[t] != null) drop_cmd(tag_cmd[t]);
+          $display("[%0d] abort %0d: acknowledged %0d cycles after the request", cycle, stat_aborts,
+                   cycle - abort_rise_cycle);
+        end
+      end
+      if (abort_req) begin
+        check(cmd_ready, "s_media_cmd_ready low while media_abort_req is high");
+        if (!abort_acked && cycle > abort_rise_cycle + abort_ack_limit) begin
+          fail($sformatf("no media_abort_ack %0d cycles after the request", abort_ack_limit));
+          abort_acked = 1;
+          abort_fall_cycle = cycle;
+        end
+        if (abort_acked && !abort_ack && abort_ack_last) fail("media_abort_ack fell while the request was high");
+      end
+      if (abort_req && !abort_first && !abort_acked && done_valid && (!done_valid_last || done_taken_last))
+        stat_abort_done_after++;
+      if (abort_ack && abort_acked) begin
+        if (done_valid && (!done_valid_last || done_taken_last))
+          fail($sformatf("done of tag %0d raised after the abort acknowledge", done_tag));
+        if (m2h_tvalid && !m2h_active) fail($sformatf("M2H packet of tag %0d begun after the abort acknowledge", m2h_tid));
+      end
+      if (abort_req && abort_acked && cycle >= abort_fall_cycle) abort_req <= 1'b0;
+      if (abort_on && !abort_req && abort_acked && !abort_ack) abort_on = 0;
+      if (abort_on && !abort_req && abort_acked && abort_ack && cycle > abort_fall_cycle + 2000) begin
+        fail("media_abort_ack still high 2000 cycles after the request fell");
+        abort_on = 0;
+      end
+
+      // Offer the next command on a free tag, except during an abort
+      if ((!cmd_valid || cmd_ready) && cmd_q.size() > 0 && tags_used < max_outstanding && !abort_on &&
           $urandom_range(99) < bp_cmd_valid) begin
         automatic int t;
         t = pick_tag();
@@ -336,6 +489,7 @@ module tb_ftl_media (
         if (h2m_low_run > STREAM_GAP_MAX && !h2m_low_failed) begin
           fail($sformatf("H2M tready low for %0d cycles with a beat offered (tag %0d)", h2m_low_run, h2m_tid));
           h2m_low_failed = 1;
+          stat_h2m_stalls++;
         end
       end else begin
         h2m_low_run = 0;
@@ -364,6 +518,7 @@ module tb_ftl_media (
           s.c = w;
           s.chunk = w.next_chunk;
           s.due = cycle + $urandom_range(h2m_read_lat_max, 1);
+          s.filler = 0;
           w.next_chunk++;
           credits--;
           start_q.push_back(s);
@@ -390,7 +545,7 @@ module tb_ftl_media (
           h2m_tvalid <= 1'b1;
           h2m_tdata <= h2m_beat_data(h2m_cur.c, h2m_cur.chunk, h2m_beat);
           h2m_tid <= h2m_cur.c.tag[6:0];
-          h2m_tuser <= {1'b0, h2m_cur.chunk[5:0]};
+          h2m_tuser <= {h2m_cur.filler && (h2m_beat == h2m_beats - 1), h2m_cur.chunk[5:0]};
           h2m_tlast <= (h2m_beat == h2m_beats - 1);
         end
       end
@@ -477,7 +632,14 @@ module tb_ftl_media (
       done_offered = done_valid && !done_ready;
       done_last_tag = done_tag;
       done_last_status = done_status;
-      if (done_valid && done_ready) begin
+      if (done_valid && done_ready && abort_req) begin
+        // A done taken during the abort is discarded; it must name a tag the FTL held at the request
+        check(abort_tags[done_tag] && !abort_taken[done_tag],
+              $sformatf("done of tag %0d during the abort names a tag %s", done_tag,
+                        abort_taken[done_tag] ? "taken during the abort" : "not at the FTL"));
+        if (tag_cmd[done_tag] != null && abort_tags[done_tag]) drop_cmd(tag_cmd[done_tag]);
+        stat_abort_dones++;
+      end else if (done_valid && done_ready) begin
         if (!tag_live[done_tag] || tag_cmd[done_tag] == null) begin
           fail($sformatf("done names tag %0d, which is not at the FTL", done_tag));
         end else begin
@@ -486,6 +648,9 @@ module tb_ftl_media (
       end
       done_rand <= ($urandom_range(99) < bp_done_ready);
       done_hold <= hold_mask();
+      done_valid_last = done_valid;
+      done_taken_last = done_valid && done_ready;
+      abort_ack_last = abort_ack;
     end
   end
 
