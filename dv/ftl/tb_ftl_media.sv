@@ -94,6 +94,9 @@ module tb_ftl_media (
   // Media abort: the request rises at abort_cycle and falls abort_fall_wait cycles after the acknowledge
   longint unsigned abort_cycle = 64'hFFFF_FFFF_FFFF_FFFF;
   int abort_fall_wait = 4;
+  // cycles from the request's rise in which no done is taken, at least the first
+  int abort_done_wait = 1;
+  int abort_done_hold;
   int abort_ack_limit = 20000;
   bit abort_on;
   bit abort_first;
@@ -162,7 +165,8 @@ module tb_ftl_media (
   logic [127:0] done_hold;
 
   // Dones are taken whatever the hold during an abort, but never in the request's first cycle
-  assign done_ready = done_rand && !done_block && !abort_first && (abort_req || !done_hold[done_tag]);
+  assign done_ready = done_rand && !done_block && !abort_first && abort_done_hold == 0 &&
+                      (abort_req || !done_hold[done_tag]);
 
   function automatic logic [127:0] hold_mask();
     logic [127:0] m;
@@ -357,6 +361,7 @@ module tb_ftl_media (
       done_hold <= '0;
       abort_on = 0;
       abort_first <= 1'b0;
+      abort_done_hold <= 0;
       abort_acked = 0;
       abort_tags = '0;
       abort_taken = '0;
@@ -396,10 +401,12 @@ module tb_ftl_media (
 
       // Raise the abort request at the chosen cycle
       abort_first <= 1'b0;
+      if (abort_done_hold > 0 && !abort_first) abort_done_hold <= abort_done_hold - 1;
       if (!abort_on && abort_cycle == cycle) begin
         abort_on = 1;
         abort_acked = 0;
         abort_first <= 1'b1;
+        abort_done_hold <= abort_done_wait - 1;
         abort_req <= 1'b1;
         abort_rise_cycle = cycle;
         abort_fall_cycle = 64'hFFFF_FFFF_FFFF_FFFF;
@@ -424,6 +431,7 @@ module tb_ftl_media (
       if (abort_ack && !abort_ack_last) begin
         check(abort_req, "media_abort_ack rose with no request");
         check(!cmd_valid, "media_abort_ack rose while a media command was offered");
+        check(!done_valid || done_ready, $sformatf("media_abort_ack rose while a done of tag %0d was offered", done_tag));
         check((!m2h_active && !m2h_tvalid) || (m2h_active && m2h_tvalid && m2h_tready && m2h_tlast),
               $sformatf("media_abort_ack rose inside an M2H packet of tag %0d", m2h_active ? m2h_tag : m2h_tid));
         if (abort_req && !abort_acked) begin
@@ -436,7 +444,7 @@ module tb_ftl_media (
         end
       end
       if (abort_req) begin
-        check(cmd_ready, "s_media_cmd_ready low while media_abort_req is high");
+        if (!abort_first) check(cmd_ready, "s_media_cmd_ready low after the first cycle of media_abort_req");
         if (!abort_acked && cycle > abort_rise_cycle + abort_ack_limit) begin
           fail($sformatf("no media_abort_ack %0d cycles after the request", abort_ack_limit));
           abort_acked = 1;

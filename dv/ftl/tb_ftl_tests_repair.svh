@@ -260,6 +260,8 @@
       int lpn;
       lpn = (kind == 0) ? 2 : (kind == 1) ? 600 : 5;
       if (kind == 2) quiesce();
+      // On the last Read kind the block also waits a while before it takes a done
+      u_media.abort_done_wait = (kind == 2) ? 12 : 1;
       for (int offset = 1; offset <= offsets; offset++) begin
         ftl_cmd c;
         int together;
@@ -278,6 +280,7 @@
                    u_media.stat_abort_with_done > together ? ", rose with the done" : "");
       end
     end
+    u_media.abort_done_wait = 1;
     $display("[%0d] abort_done: %0d aborts, %0d with the request and a done rising together, %0d with a done already offered, %0d dones raised during an abort, %0d dones discarded",
              cycle, u_media.stat_aborts, u_media.stat_abort_with_done, u_media.stat_abort_done_early,
              u_media.stat_abort_done_after, u_media.stat_abort_dones);
