@@ -56,9 +56,9 @@ Features not yet built
   fill the event log and hold eight Flush or FUA commands, and M77 (the reset value
   of the collector's zero-count flag) survives ``ftl_random_s1``; it needs a test
   or a proof that the value never reaches a port.
-* No top-level test drives a media abort, a map memory error or a reset in
-  mid-traffic, so the abort handling of the command front end and host data is
-  checked only by their own checkers and by reasoning.
+* No top-level test drives a map memory error or a reset in mid-traffic. The
+  media abort is driven at the top level only by ``ftl_abort_done_s1``, with
+  Reads and 16 KiB Writes in flight and no GC or FUA work under way.
 
 Checks not run
 --------------

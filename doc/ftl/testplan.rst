@@ -9,7 +9,10 @@ Each test prints its progress, its measured figures with their targets, the
 cover points it reached, and exactly one closing line ``N passed, M failed``. A
 failed check or the cycle watchdog (``+MAX_CYCLES``, 3,000,000 cycles unless the
 row sets more) makes the run fail. A wait for outstanding dones also fails after
-1,000,000 cycles and then reports whether the last ones came later.
+1,000,000 cycles and then reports whether the last ones came later. The FUA and
+abort rows below wait 100,000 to 200,000 cycles instead and then end at once, and
+``ftl_fua_random`` ends 50,000 cycles after its last done once an H2M stall has
+failed it, so that a hang does not fill the log with assertion failures.
 
 You run the rows of ``dv/ftl/test_list.txt`` with the regression runner, with the
 simulator command in ``SIM_TEMPLATE`` as ``make test`` sets it::
@@ -37,7 +40,22 @@ media driver      Plays Rottnest-NVMe's side of the media interface. It offers m
                   ``tid`` and ``tuser`` and has ``tvalid`` low for at most 16 cycles at
                   a time after its first beat, that every offered beat and done is held
                   until taken, that a done names a tag at the FTL, that a Read's done
-                  follows every chunk, and each done's status.
+                  follows every chunk, and each done's status. A test can hold back
+                  every chunk start but one tag's, have chunks start from the newest
+                  Write or from any Write at the FTL, and close the done port.
+
+                  It raises ``media_abort_req`` at a cycle the test chooses and offers
+                  no new command until the acknowledge falls. Every tag at the FTL in
+                  the request's first cycle and every command taken while the request
+                  is high is dropped. Started chunks of dropped Writes finish as
+                  flagged filler, and dones are taken and discarded from the
+                  request's second cycle on, or later if the test asks. It checks that
+                  no done is taken in the request's first cycle, that
+                  ``s_media_cmd_ready`` is high from the second, that a discarded done
+                  names a tag held at the request, that the acknowledge rises only on
+                  a request with no command or done offered and no M2H packet in
+                  progress, that no done or M2H packet begins while it is high, and
+                  that it falls only after the request.
 map memory        Sparse 64-bit memory behind an AXI4 slave with random ready, random
                   read latency (300 cycles fixed for the budgets), read data in order
                   per ID with beats of different IDs interleaved, and writes that land
@@ -162,6 +180,26 @@ row                                what it does
 ``ftl_random_s1`` to ``_s3``       Reads, Writes (one in twenty with FUA) and Flushes of 512 bytes to
                                    128 KiB over a small drive three quarters full, three rounds of
                                    250 commands, each followed by an audit.
+``ftl_fua_ninth_s1``               Eight 4 KiB FUA Writes to different LPNs are taken with their data
+                                   held back and credits in hand. A ninth is offered and, if it is
+                                   taken, its chunk starts first. Every H2M beat must be taken within
+                                   16 cycles, and all nine must finish and read back.
+``ftl_fua_bound_s1``               Eight FUA Writes held as above while Flushes, FUA Writes, Writes
+                                   and Reads are offered behind them. The held Writes get their data
+                                   one at a time, and every command must finish.
+``ftl_fua_random_s1`` and ``_s2``  Reads, Writes, FUA Writes and Flushes (35% FUA, 15% Flush) of
+                                   512 bytes to 32 KiB with programs of 1,000 to 3,000 cycles, over a
+                                   small drive three quarters full, so that GC runs. Chunks start from
+                                   any Write at the FTL. Eight Flush or FUA commands must be in flight
+                                   at some point. Two rounds of 400 commands, each followed by an
+                                   audit.
+``ftl_abort_done_s1``              A 4 KiB Read with the done port closed, then the abort request
+                                   raised 1 to 24 cycles after its last M2H beat, over a buffered, an
+                                   unmapped and a flash unit. The request must rise in the cycle a
+                                   done rises at least once. Then an abort with a Read offered under
+                                   PAUSE, which must be taken and dropped, and one with 16 KiB Writes
+                                   mid-packet, after which CNT_HOST_WRITE may have risen by at most
+                                   the dropped units. Writes and Reads afterwards, with an audit.
 =================================  ===================================================================
 
 Budgets
@@ -201,6 +239,6 @@ Not yet covered
 ---------------
 
 Failure handling (program, erase and uncorrectable read failures, map memory
-errors, read-only), media abort, the firmware range and raw operations, the
-rebuild audit after a flush-all and the system test with Rottnest-NVMe have no
-rows yet.
+errors, read-only), a media abort under GC or FUA work, the firmware range and
+raw operations, the rebuild audit after a flush-all and the system test with
+Rottnest-NVMe have no rows yet.
