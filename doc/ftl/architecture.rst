@@ -786,7 +786,11 @@ Interfaces inside the command path
 These connect the command front end, host data and the buffer.
 
 ``chk`` asks, at the first beat of each H2M packet, whether the chunk is kept
-(a Write's tag, at the FTL, chunk inside the command) and where it lands. Host
+(a Write's tag, at the FTL, chunk inside the command) and where it lands. A
+``chk`` that names the Write still in the command checks waits until the checks
+hand it on, at most six cycles, because a Flush or FUA Write without room is
+never taken and the hand-on goes ahead of unit finishes. A ``chk`` that names any
+other command still in the checks is answered at once with a sink. Host
 data takes the slot that the buffer offers on ``hsl`` against one of its
 reservations, writes the packet's beats from beat ``16 x chk_rsp_first`` on, and
 reports the end on ``hin``. A flagged chunk, or one that ended early or late, is
@@ -1049,7 +1053,11 @@ These hold across units, and every interface above keeps them.
   superblocks for the GC and map streams. Reads, Flush, map misses and GC
   therefore progress while the host floods writes.
 * A superblock is erased only after its count reached zero, the scan ended, the
-  GC and map streams were flushed on ``gfl`` and a read fence on ``gfn`` is done.
+  host, GC and map streams were flushed on ``gfl`` and a read fence on ``gfn`` is
+  done. That flush waits only for positions already granted, whose units already
+  hold their data, and their map updates draw on the same reserve as the
+  collector's own. The flush that a collector short of slots asks for names the
+  GC and map streams only.
 * A failed page's slots are released only after every re-placement is decided and
   a read fence on ``afn`` is done.
 * Per die, programs within a block go out in page order, and a re-placed unit goes

@@ -112,6 +112,14 @@ the full 64-bit SLBA. Every status in this specification is the 15-bit field
 {DNR, M, CRD, SCT, SC}, and every error the FTL reports sets DNR, because a retry
 meets the same condition.
 
+The FTL works on at most eight Flushes and Writes with FUA at a time. While it
+works on eight and no abort is requested, ``s_media_cmd_ready`` is low whenever
+the offered command is a Flush or a Write with FUA, and other commands are taken
+as usual. The ready is high for such a command again, the other conditions
+allowing, by the cycle in which the done of one of the eight is first offered. A
+command that finds no room therefore waits on the port and is never taken and then
+held, so the checks of a taken command never hold back a packet of its tag.
+
 Reads
 ~~~~~
 
@@ -422,10 +430,11 @@ hold. That room is the units left in the GC stream's open superblock plus the
 units of every superblock in the free FIFO, less one whole superblock held for
 the map stream. A data unit is moved when the map still names its PPN, and a map unit when
 the directory or its frame's clean copy does. Moved units take new sequence
-numbers. When the VPC reaches zero the scan stops, the GC and map streams are
-programmed, the victim's blocks are erased, its erase count rises by one, and it
-returns to the end of the free FIFO without the dies whose program or erase
-failed.
+numbers. When the VPC reaches zero the scan stops and the host, GC and map streams
+are flushed: their open pages are padded and every position granted so far is
+programmed, so that no unit loses its last programmed copy with the erase. The
+victim's blocks are then erased, its erase count rises by one, and it returns to
+the end of the free FIFO without the dies whose program or erase failed.
 
 While the free count is below GC_WM1.URGENT host writes are paced: for a victim with V valid units out of
 C, each relocated unit adds C - V to an accumulator and a host unit may take its
