@@ -181,12 +181,16 @@ row                                what it does
                                    128 KiB over a small drive three quarters full, three rounds of
                                    250 commands, each followed by an audit.
 ``ftl_fua_ninth_s1``               Eight 4 KiB FUA Writes to different LPNs are taken with their data
-                                   held back and credits in hand. A ninth is offered and, if it is
-                                   taken, its chunk starts first. Every H2M beat must be taken within
-                                   16 cycles, and all nine must finish and read back.
-``ftl_fua_bound_s1``               Eight FUA Writes held as above while Flushes, FUA Writes, Writes
-                                   and Reads are offered behind them. The held Writes get their data
-                                   one at a time, and every command must finish.
+                                   held back and credits in hand. A ninth is offered and must wait on
+                                   the port until the first done of the eight is offered. If it is
+                                   taken earlier, that fails the row, and its chunk starts first.
+                                   Every H2M beat must be taken within 16 cycles, and all nine must
+                                   finish and read back.
+``ftl_fua_bound_s1``               Eight FUA Writes held as above. Writes and Reads offered beside
+                                   them must be taken, and Flushes and FUA Writes offered behind them
+                                   must wait on the port, the first until the first done of the eight
+                                   is offered. The held Writes get their data one at a time, and
+                                   every command must finish.
 ``ftl_fua_random_s1`` and ``_s2``  Reads, Writes, FUA Writes and Flushes (35% FUA, 15% Flush) of
                                    512 bytes to 32 KiB with programs of 1,000 to 3,000 cycles, over a
                                    small drive three quarters full, so that GC runs. Chunks start from

@@ -120,6 +120,8 @@ module tb_ftl_media (
   // Flush and FUA commands accepted and not yet done
   int fua_flush_open;
   int fua_flush_open_max;
+  // cycle each command's done was first offered, by serial
+  longint unsigned done_offered_at[int];
 
   // Statistics
   longint unsigned stat_h2m_beats;
@@ -629,6 +631,8 @@ module tb_ftl_media (
       m2h_tready <= ($urandom_range(99) < bp_m2h_ready);
 
       // Dones: stability, then take one
+      if (done_valid && tag_cmd[done_tag] != null && !done_offered_at.exists(tag_cmd[done_tag].serial))
+        done_offered_at[tag_cmd[done_tag].serial] = cycle;
       if (done_offered) begin
         check(done_valid, "done valid withdrawn before it was taken");
         if (done_valid) check(done_tag == done_last_tag && done_status == done_last_status, "done changed while offered");

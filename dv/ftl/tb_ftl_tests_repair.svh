@@ -56,6 +56,25 @@
     end
   endtask
 
+  // Cycle the first done of a group was offered, or the largest value if none was
+  function automatic longint unsigned first_done_offer(ref ftl_cmd cmds[$]);
+    longint unsigned first;
+    first = 64'hFFFF_FFFF_FFFF_FFFF;
+    foreach (cmds[i])
+      if (u_media.done_offered_at.exists(cmds[i].serial) && u_media.done_offered_at[cmds[i].serial] < first)
+        first = u_media.done_offered_at[cmds[i].serial];
+    return first;
+  endfunction
+
+  // A Flush or FUA Write offered while eight wait for their data waits on the port, and is taken by the
+  // cycle the first done of the eight is offered
+  task automatic check_waits_for_room(input ftl_cmd c, ref ftl_cmd held[$], input string what);
+    longint unsigned first;
+    first = first_done_offer(held);
+    check(c.state >= 2 && c.accept_cycle <= first,
+          $sformatf("%s taken at cycle %0d, the first done of the eight offered at cycle %0d", what, c.accept_cycle, first));
+  endtask
+
   // Read back single units
   task automatic read_lpns(input int lpns[$]);
     foreach (lpns[i]) void'(read_lba(longint'(lpns[i]) << (12 - cfg_lbads), sectors_per_unit() - 1));
@@ -83,6 +102,7 @@
     t0 = cycle;
     while (ninth.state < 2 && cycle < t0 + 2000) @(posedge clk);
     if (ninth.state >= 2) begin
+      fail($sformatf("ninth FUA Write taken at cycle %0d while eight FUA Writes wait for their data", ninth.accept_cycle));
       $display("[%0d] fua_ninth: ninth FUA Write taken as tag %0d, starting its chunk first", cycle, ninth.tag);
       u_media.h2m_allow_tag = ninth.tag;
       t0 = cycle;
@@ -102,6 +122,7 @@
     foreach (held[i]) check(held[i].state == 3 && held[i].status == ST_OK,
                             $sformatf("FUA Write of LBA %0d has no good done", held[i].slba));
     check(ninth.state == 3 && ninth.status == ST_OK, "the ninth FUA Write has no good done");
+    if (cover_count.exists("fua_ninth_held_at_port")) check_waits_for_room(ninth, held, "ninth FUA Write");
     $display("[%0d] fua_ninth: nine FUA Writes done, at most %0d Flush or FUA commands in flight at the port", cycle,
              u_media.fua_flush_open_max);
 
@@ -118,24 +139,37 @@
   task automatic test_fua_bound();
     bit ok;
     ftl_cmd held[$];
-    ftl_cmd extra[$];
+    ftl_cmd plain[$];
+    ftl_cmd waiting[$];
     int lpns[$];
+    longint unsigned t0;
     cfg_lbads = 12;
     bring_up(ok);
     if (!ok) return;
     hold_eight_fua(300, held, ok);
     if (!ok) return;
 
-    // Offer more Flushes, FUA Writes, Writes and Reads behind them
+    // Offer Writes and Reads, which are taken as usual
     for (int i = 0; i < 3; i++) begin
-      extra.push_back(flush_cmd());
-      extra.push_back(write_lba(400 + i, 0, 1));
-      extra.push_back(write_lba(410 + i, 0, 0));
-      extra.push_back(read_lba(420 + i, 0));
+      plain.push_back(write_lba(410 + i, 0, 0));
+      plain.push_back(read_lba(420 + i, 0));
+    end
+    t0 = cycle;
+    while (count_taken(plain) < plain.size() && cycle < t0 + 3000) @(posedge clk);
+    check(count_taken(plain) == plain.size(),
+          $sformatf("%0d of %0d Writes and Reads taken while eight FUA Writes wait for their data", count_taken(plain),
+                    plain.size()));
+
+    // Offer Flushes and FUA Writes, which must wait on the port
+    for (int i = 0; i < 3; i++) begin
+      waiting.push_back(flush_cmd());
+      waiting.push_back(write_lba(400 + i, 0, 1));
     end
     wait_cycles(3000);
-    $display("[%0d] fua_bound: %0d of %0d further commands taken, %0d Flush or FUA commands in flight", cycle,
-             count_taken(extra), extra.size(), u_media.fua_flush_open);
+    check(count_taken(waiting) == 0,
+          $sformatf("%0d Flush or FUA commands taken while eight FUA Writes wait for their data", count_taken(waiting)));
+    $display("[%0d] fua_bound: %0d of %0d Writes and Reads and %0d of %0d Flush or FUA commands taken behind the eight",
+             cycle, count_taken(plain), plain.size(), count_taken(waiting), waiting.size());
 
     // Release the held Writes one at a time
     foreach (held[i]) begin
@@ -146,13 +180,15 @@
         report();
       end
       check(held[i].status == ST_OK, $sformatf("FUA Write of LBA %0d done with 0x%0h", held[i].slba, held[i].status));
-      $display("[%0d] fua_bound: held Write %0d done, %0d of %0d further commands taken, %0d Flush or FUA in flight",
-               cycle, i, count_taken(extra), extra.size(), u_media.fua_flush_open);
+      if (i == 0) check_waits_for_room(waiting[0], held, "Flush offered behind eight FUA Writes");
+      $display("[%0d] fua_bound: held Write %0d done, %0d of %0d Flush or FUA commands taken behind the eight", cycle, i,
+               count_taken(waiting), waiting.size());
     end
     u_media.h2m_allow_tag = -1;
     u_media.h2m_hold = 0;
     wait_all(100000);
-    foreach (extra[i]) check(extra[i].state == 3, $sformatf("command %0d offered behind the eight has no done", i));
+    foreach (plain[i]) check(plain[i].state == 3, $sformatf("command %0d offered beside the eight has no done", i));
+    foreach (waiting[i]) check(waiting[i].state == 3, $sformatf("command %0d offered behind the eight has no done", i));
     $display("[%0d] fua_bound: at most %0d Flush or FUA commands in flight at the port", cycle,
              u_media.fua_flush_open_max);
     cover_hit("eight_flush_fua_in_flight");
