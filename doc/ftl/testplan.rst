@@ -198,9 +198,10 @@ row                                what it does
                                    at some point. Two rounds of 400 commands, each followed by an
                                    audit.
 ``ftl_abort_done_s1``              A 4 KiB Read with the done port closed, then the abort request
-                                   raised 1 to 24 cycles after its last M2H beat, over a buffered, an
-                                   unmapped and a flash unit. The request must rise in the cycle a
-                                   done rises at least once. Then an abort with a Read offered under
+                                   raised 1 to 24 cycles after its last M2H beat, over a written, an
+                                   unmapped and a flushed unit. For the flushed unit the done port
+                                   stays closed for 12 cycles of the request. The request must rise
+                                   in the cycle a done rises at least once. Then an abort with a Read offered under
                                    PAUSE, which must be taken and dropped, and one with 16 KiB Writes
                                    mid-packet, after which CNT_HOST_WRITE may have risen by at most
                                    the dropped units. Writes and Reads afterwards, with an audit.
