@@ -301,8 +301,17 @@ CC.EN 0 to 1           The block checks CC: MPS 0, AMS 0, IOSQES 6, IOCQES 4,
                        SQ 0 and CQ 0 (vector 0, interrupts enabled) from AQA,
                        ASQ and ACQ, logs event 3 and waits for firmware's
                        ENABLE_ACK, then sets CSTS.RDY.
-CC.SHN written 01/10   CSTS.SHST = 01, I/O SQs are no longer fetched (admin
-                       goes on), event 4. Firmware completes or aborts every
+CC.SHN written 01/10   I/O SQs are no longer fetched (admin goes on). An I/O
+                       SQ claim already sent to the context store still ends
+                       in its read, and CSTS.SHST becomes 01 once that read
+                       has started, so no I/O SQ read starts once SHST reads
+                       01. Until then SHST reads 00. This takes a few
+                       cycles, or longer while the AXI read address channel
+                       is held or bus mastering is off. Event 4 is logged
+                       once every I/O SQ read has returned its entries, so
+                       BUSY_TAGS counts every I/O command fetched before the
+                       event. A controller reset that starts before event 4
+                       drops the event. Firmware completes or aborts every
                        outstanding command, flushes the media and writes
                        SHUTDOWN_DONE; then SHST = 10.
 CC.EN 1 to 0           Fetch, dispatch and new host reads and writes stop at

@@ -80,6 +80,8 @@ module rnv_ctrl_seq (
     // Fetch enables and controller reset
     output wire fetch_en_admin,
     output wire fetch_en_io,
+    input  wire io_ar_pending,
+    input  wire io_fetch_open,
     output wire ctl_stop,
     output wire ctl_clear,
     input  wire rd_idle,
@@ -128,6 +130,10 @@ module rnv_ctrl_seq (
     reg cfs_next;
     reg [1:0] shst_reg;
     reg [1:0] shst_next;
+    reg shn_wait_reg;
+    reg shn_wait_next;
+    reg shn_event_reg;
+    reg shn_event_next;
     reg create_req_reg;
     reg create_req_next;
     reg create_cq_reg;
@@ -181,6 +187,8 @@ module rnv_ctrl_seq (
         rdy_next        = rdy_reg;
         cfs_next        = cfs_reg;
         shst_next       = shst_reg;
+        shn_wait_next   = shn_wait_reg;
+        shn_event_next  = shn_event_reg;
         create_req_next = create_req_reg;
         create_cq_next  = create_cq_reg;
         enable_ack_next = enable_ack_reg;
@@ -256,9 +264,22 @@ module rnv_ctrl_seq (
 
             ST_READY: begin
                 if (shn_req && (shst_reg == SHST_NORMAL)) begin
-                    shst_next     = SHST_ACTIVE;
-                    evt_next      = 1'b1;
-                    evt_type_next = `RNV_EVT_SHUTDOWN;
+                    shn_wait_next = 1'b1;
+                end
+
+                // Report SHST 01 only after the last I/O fetch read has started, because an
+                // I/O claim already in the context store still issues its read.
+                if (shn_wait_reg && !io_ar_pending) begin
+                    shst_next      = SHST_ACTIVE;
+                    shn_wait_next  = 1'b0;
+                    shn_event_next = 1'b1;
+                end
+
+                // Log the shutdown once every fetched I/O entry has reached the tracker
+                if (shn_event_reg && !io_fetch_open) begin
+                    shn_event_next = 1'b0;
+                    evt_next       = 1'b1;
+                    evt_type_next  = `RNV_EVT_SHUTDOWN;
                 end
             end
 
@@ -284,6 +305,8 @@ module rnv_ctrl_seq (
         if ((state_reg == ST_ENABLING || state_reg == ST_READY) && !cc_en) begin
             state_next     = ST_RESET;
             shst_next      = shst_reg;
+            shn_wait_next  = 1'b0;
+            shn_event_next = 1'b0;
             reset_ack_next = 1'b0;
             abort_req_next = !media_abort_ack;
             evt_next       = 1'b1;
@@ -316,6 +339,8 @@ module rnv_ctrl_seq (
             rdy_reg            <= 1'b0;
             cfs_reg            <= 1'b0;
             shst_reg           <= SHST_NORMAL;
+            shn_wait_reg       <= 1'b0;
+            shn_event_reg      <= 1'b0;
             create_req_reg     <= 1'b0;
             create_cq_reg      <= 1'b0;
             enable_ack_reg     <= 1'b0;
@@ -333,6 +358,8 @@ module rnv_ctrl_seq (
             rdy_reg <= rdy_next;
             cfs_reg <= cfs_next;
             shst_reg <= shst_next;
+            shn_wait_reg <= shn_wait_next;
+            shn_event_reg <= shn_event_next;
             create_req_reg <= create_req_next;
             create_cq_reg <= create_cq_next;
             enable_ack_reg <= enable_ack_next;
@@ -341,7 +368,7 @@ module rnv_ctrl_seq (
             ctl_clear_reg <= clear_next;
             ctl_stop_reg <= (state_next != ST_READY);
             fetch_en_admin_reg <= (state_next == ST_READY) && !cfs_next;
-            fetch_en_io_reg <= (state_next == ST_READY) && !cfs_next && (shst_next == SHST_NORMAL);
+            fetch_en_io_reg <= (state_next == ST_READY) && !cfs_next && (shst_next == SHST_NORMAL) && !shn_wait_next;
             seq_evt_valid_reg <= evt_next;
             seq_evt_type_reg <= evt_type_next;
         end

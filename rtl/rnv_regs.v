@@ -62,6 +62,8 @@ module rnv_regs (
     // Fetch control and errors
     output wire                  fetch_en_admin,
     output wire                  fetch_en_io,
+    input  wire                  io_ar_pending,
+    input  wire                  io_fetch_open,
     input  wire                  fetch_fatal,
     input  wire                  wr_fatal_valid,
     input  wire                  wr_fatal_msix,
@@ -286,6 +288,8 @@ module rnv_regs (
         .db_evt_value    (db_evt_value),
         .fetch_en_admin  (fetch_en_admin),
         .fetch_en_io     (fetch_en_io),
+        .io_ar_pending   (io_ar_pending),
+        .io_fetch_open   (io_fetch_open),
         .ctl_stop        (ctl_stop),
         .ctl_clear       (ctl_clear),
         .rd_idle         (rd_idle),

@@ -43,7 +43,9 @@ module rnv_sq_fetch (
     output wire                      fbeat_drop,
     output wire                      cons_done_valid,
     output wire [               2:0] cons_done_count,
-    output wire                      fetch_fatal
+    output wire                      fetch_fatal,
+    output wire                      io_ar_pending,
+    output wire                      io_fetch_open
 );
 
     localparam COUNT_W = 3;
@@ -94,6 +96,9 @@ module rnv_sq_fetch (
     reg [COUNT_W-1:0] consume_pending_reg;
     reg cons_done_valid_reg;
     reg [COUNT_W-1:0] cons_done_count_reg;
+
+    // I/O reads between address and last beat
+    reg [COUNT_W-1:0] io_reads_reg;
 
     wire clear = rst || ctl_clear;
 
@@ -283,6 +288,18 @@ module rnv_sq_fetch (
 
     assign head_count = read_head[COUNT_W-1:0];
 
+    // Count I/O reads in flight
+    wire claim_io = (claim_sqid_reg != {`RNV_QID_W{1'b0}});
+    wire head_io = (head_sqid != {`RNV_QID_W{1'b0}});
+
+    always @(posedge clk) begin
+        if (clear) begin
+            io_reads_reg <= {COUNT_W{1'b0}};
+        end else begin
+            io_reads_reg <= io_reads_reg + {2'd0, claim_granted && claim_io} - {2'd0, read_end && head_io};
+        end
+    end
+
     // Forward beats and mark dropped entries
     always @(posedge clk) begin
         if (clear) begin
@@ -382,5 +399,9 @@ module rnv_sq_fetch (
     assign cons_done_valid = cons_done_valid_reg;
     assign cons_done_count = cons_done_count_reg;
     assign fetch_fatal     = fatal_valid_reg;
+
+    // Report I/O claims that have not yet issued their read, and I/O reads in flight
+    assign io_ar_pending   = claim_io && (claim_valid_reg || claim_wait_reg || ar_valid_reg);
+    assign io_fetch_open   = io_ar_pending || (io_reads_reg != {COUNT_W{1'b0}});
 
 endmodule

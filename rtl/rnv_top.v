@@ -126,6 +126,8 @@ module rnv_top (
     wire                                    ctl_clear;
     wire                                    fetch_en_admin;
     wire                                    fetch_en_io;
+    wire                                    io_ar_pending;
+    wire                                    io_fetch_open;
     wire [2:0]                              cfg_arb_burst;
     wire [3:0]                              cfg_lbads;
     wire [31:0]                             cfg_nn;
@@ -447,6 +449,8 @@ module rnv_top (
         .sq_del_done_qid   (sq_del_done_qid),
         .fetch_en_admin    (fetch_en_admin),
         .fetch_en_io       (fetch_en_io),
+        .io_ar_pending     (io_ar_pending),
+        .io_fetch_open     (io_fetch_open),
         .fetch_fatal       (fetch_fatal),
         .wr_fatal_valid    (wr_fatal_valid),
         .wr_fatal_msix     (wr_fatal_msix),
@@ -583,7 +587,9 @@ module rnv_top (
         .fbeat_drop        (fbeat_drop),
         .cons_done_valid   (cons_done_valid),
         .cons_done_count   (cons_done_count),
-        .fetch_fatal       (fetch_fatal)
+        .fetch_fatal       (fetch_fatal),
+        .io_ar_pending     (io_ar_pending),
+        .io_fetch_open     (io_fetch_open)
     );
 
     // Command tracker

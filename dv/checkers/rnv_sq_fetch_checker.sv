@@ -38,6 +38,8 @@ module rnv_sq_fetch_checker (
     input logic                      cons_done_valid,
     input logic [               2:0] cons_done_count,
     input logic                      fetch_fatal,
+    input logic                      io_ar_pending,
+    input logic                      io_fetch_open,
     input logic                      claim_wait_reg,
     input logic                      consume_wait_reg,
     input logic [               2:0] reads_open_reg,
@@ -53,6 +55,10 @@ module rnv_sq_fetch_checker (
     logic [           3:0] beats_seen;
     logic                  expect_second_half;
     logic [`RNV_NUM_Q-1:0] eligible_prev;
+    logic                  io_claim_taken;
+    logic [           2:0] io_reads;
+    logic [           3:0] read_is_io;
+    logic [           2:0] read_count;
 
     // Track fatal reports, read beats and entry halves
     always_ff @(posedge clk) begin
@@ -73,6 +79,45 @@ module rnv_sq_fetch_checker (
             end
         end
     end
+
+    // Follow I/O claims to their reads, oldest read in bit 0
+    wire fetch_ar_take = fetch_ar_valid && fetch_ar_ready;
+    wire read_done = fetch_r_valid && fetch_r_ready && fetch_r_last;
+    wire io_claim_open = io_claim_taken || (claim_valid && claim_sqid != '0);
+
+    always_ff @(posedge clk) begin
+        if (rst || ctl_clear) begin
+            io_claim_taken <= 1'b0;
+            io_reads       <= 3'd0;
+            read_is_io     <= 4'd0;
+            read_count     <= 3'd0;
+        end else begin
+            if (claim_valid && claim_ready) begin
+                io_claim_taken <= (claim_sqid != '0);
+            end else if (fetch_ar_take || (claim_rsp_valid && claim_rsp_count == 3'd0)) begin
+                io_claim_taken <= 1'b0;
+            end
+            io_reads <= io_reads + 3'(fetch_ar_take && io_claim_taken) - 3'(read_done && read_is_io[0]);
+            read_count <= read_count + 3'(fetch_ar_take) - 3'(read_done);
+            if (read_done) begin
+                read_is_io <= (read_is_io >> 1) | (4'(fetch_ar_take && io_claim_taken) << (read_count - 3'd1));
+            end else if (fetch_ar_take) begin
+                read_is_io <= read_is_io | (4'(io_claim_taken) << read_count);
+            end
+        end
+    end
+
+    // Shutdown relies on these flags to know when I/O fetch has stopped
+    a_io_ar_pending :
+    assert property (@(posedge clk) disable iff (rst || ctl_clear) io_ar_pending == io_claim_open);
+
+    a_io_fetch_open :
+    assert property (@(posedge clk) disable iff (rst || ctl_clear)
+        io_fetch_open == (io_claim_open || io_reads != 3'd0));
+
+    a_io_quiet_stays :
+    assert property (@(posedge clk) disable iff (rst || ctl_clear)
+        !fetch_en_io && !io_ar_pending |=> !io_ar_pending);
 
     // Outputs quiet in reset
     a_reset_quiet :

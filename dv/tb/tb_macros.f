@@ -16,6 +16,7 @@ dv/checkers/rnv_sq_fetch_checker.sv
 dv/checkers/rnv_tracker_checker.sv
 dv/checkers/rnv_top_checker.sv
 dv/checkers/rnv_cpl_invariants_checker.sv
+dv/checkers/rnv_shutdown_checker.sv
 dv/tb/tb_pkg.sv
 dv/tb/tb_axi_mem.sv
 dv/tb/tb_ftl.sv

@@ -113,6 +113,8 @@ module tb_regs;
     // Fetch control and errors
     wire          fetch_en_admin;
     wire          fetch_en_io;
+    logic         io_ar_pending = 1'b0;
+    logic         io_fetch_open = 1'b0;
     logic         fetch_fatal = 1'b0;
     logic         wr_fatal_valid = 1'b0;
     logic         wr_fatal_msix = 1'b0;

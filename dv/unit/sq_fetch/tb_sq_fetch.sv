@@ -53,6 +53,8 @@ module tb_sq_fetch;
     logic                      cons_done_valid;
     logic [               2:0] cons_done_count;
     logic                      fetch_fatal;
+    logic                      io_ar_pending;
+    logic                      io_fetch_open;
 
     rnv_sq_fetch u_dut (
         .clk              (clk),
@@ -96,7 +98,9 @@ module tb_sq_fetch;
         .fbeat_drop       (fbeat_drop),
         .cons_done_valid  (cons_done_valid),
         .cons_done_count  (cons_done_count),
-        .fetch_fatal      (fetch_fatal)
+        .fetch_fatal      (fetch_fatal),
+        .io_ar_pending    (io_ar_pending),
+        .io_fetch_open    (io_fetch_open)
     );
 
     // Scoreboard
