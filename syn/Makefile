@@ -29,7 +29,7 @@ PLATFORM_DIR := $(FLOW_HOME)/platforms/asap7
 # Read a setting as the layout sees it
 setting = $(shell $(MAKE) --no-print-directory -s -f $(CURDIR)/platform.mk DESIGN_CONFIG=$(CONFIG) PLATFORM_DIR=$(PLATFORM_DIR) print-$(1))
 
-.PHONY: synth report pnr pnr-report hold-buffers wiring netlist-check equiv-synth equiv-route netlist-test clean
+.PHONY: synth report pnr pnr-report hold-buffers port-timing wiring netlist-check equiv-synth equiv-route netlist-test clean
 
 # Full design at the slow corner, macros last
 synth:
@@ -81,6 +81,16 @@ hold-buffers:
 	  $(PNR_EXE) -exit $(CURDIR)/hold_buffers.tcl > $(PNR_WORK)/hold_buffers.log 2>&1 \
 	  || { tail -20 $(PNR_WORK)/hold_buffers.log; echo "pnr: hold buffer report did not run"; exit 1; }
 	cat $(PNR_WORK)/hold_buffers.log
+
+# Tree latency and the worst port paths of the routed layout
+port-timing:
+	@echo "pnr: clock tree latency and port paths of the final layout"
+	cd $(PNR_WORK) && RESULTS_DIR=$(PNR_WORK)/results/asap7/rnv/base PLATFORM_DIR=$(PLATFORM_DIR) \
+	  ADDITIONAL_LEFS="$(call setting,ADDITIONAL_LEFS)" \
+	  WC_LIB_FILES="$(call setting,WC_LIB_FILES)" BC_LIB_FILES="$(call setting,BC_LIB_FILES)" \
+	  $(PNR_EXE) -exit $(CURDIR)/port_timing.tcl > $(PNR_WORK)/port_timing.log 2>&1 \
+	  || { tail -20 $(PNR_WORK)/port_timing.log; echo "pnr: port timing report did not run"; exit 1; }
+	cat $(PNR_WORK)/port_timing.log
 
 pnr-report:
 	$(PYTHON) $(CURDIR)/report.py layout $(PNR_WORK)

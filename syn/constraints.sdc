@@ -16,10 +16,14 @@ set output_min -20.0
 
 # Clock tree latency at the neighbour
 # The neighbour's registers sit on the same clock tree as the block's, so port
-# delays count from the tree's latency, not from the ideal clk edge. The value is
-# the fast corner's shortest latency (114 ps on the release layout) rounded down,
-# which never flatters hold at a port.
-set tree_latency 110.0
+# delays count from the tree's latency, not from the ideal clk edge. Each delay
+# takes the latency that is worst for its own check: the shortest at the fast
+# corner for input hold and output setup, the longest at the fast corner for
+# output hold, and the longest at the slow corner for input setup. The figures
+# are those of the current layout (make -C syn port-timing), rounded outwards.
+set latency_fast_short 110.0
+set latency_fast_long  155.0
+set latency_slow_long  250.0
 
 # Clock
 create_clock -name clk -period $clk_period -waveform [list 0 [expr {$clk_period / 2.0}]] [get_ports clk]
@@ -36,9 +40,9 @@ set_load 2.0 [all_outputs]
 # Synthesis counts such a wide net as buffered, and the flow's design repair
 # after global placement builds the buffer tree, from which point the reset
 # paths are timed at full weight like data.
-set_input_delay -clock clk -max [expr {$tree_latency + $input_max}] $inputs_except_clock
-set_input_delay -clock clk -min [expr {$tree_latency + $input_min}] $inputs_except_clock
+set_input_delay -clock clk -max [expr {$latency_slow_long + $input_max}] $inputs_except_clock
+set_input_delay -clock clk -min [expr {$latency_fast_short + $input_min}] $inputs_except_clock
 
 # Output delays
-set_output_delay -clock clk -max [expr {$output_max - $tree_latency}] [all_outputs]
-set_output_delay -clock clk -min [expr {$output_min - $tree_latency}] [all_outputs]
+set_output_delay -clock clk -max [expr {$output_max - $latency_fast_short}] [all_outputs]
+set_output_delay -clock clk -min [expr {$output_min - $latency_fast_long}] [all_outputs]
