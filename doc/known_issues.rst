@@ -46,9 +46,10 @@ Design weaknesses
   tracker's register file placed by hand to close. Left to the placer, the register
   file can land where an M5 track crosses its pins, and the router then leaves up
   to 314 spacing faults at them (``make pnr``, ``syn/README.rst``).
-* The 38.8 ps of hold slack at the fast corner rests on a hold repair margin of
-  50 ps. Of the 9,198 hold buffers, 6,734 sit on register-to-register paths and on
-  register paths into the macros (``make -C syn hold-buffers``).
+* The 28.5 ps of hold slack at the fast corner rests on a hold repair margin of
+  50 ps, of which routing took back 21.5 ps on the worst path (an output). Of the
+  9,987 hold buffers, 7,044 sit on register-to-register paths and on register
+  paths into the macros (``make pnr``, ``make -C syn hold-buffers``).
 * The PRP walker takes one listed command at a time, so listed commands are
   served one list read after another. Under a long host read latency this limits
   listed throughput (by the review's estimate about 8 GB/s for 8 KiB commands with

@@ -30,7 +30,7 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Hold repair margin, in ps
-# Routing takes back 5 to 11 ps of hold slack after the last repair, and a
+# Routing takes back 5 to 22 ps of hold slack after the last repair, and a
 # repair to zero left 13 to 16 ps at the fast corner, so hold is repaired to 50 ps.
 export HOLD_SLACK_MARGIN = 50
 

@@ -144,18 +144,19 @@ Makefile.
 | largest number of commands at the FTL, 128 Reads submitted | 128 for 16 KiB Reads | 4 KiB: 128, 16 KiB: 128, 64 KiB: 8, 128 KiB: 8 | `make test` (`top_dispatch_tags_*`) |
 | fetch latency, idle doorbell to first AR | at most 20 cycles | 16 cycles, worst of 50 | `make test` (`top_fetch_latency_idle_s1`) |
 | completion latency, done or last data B to CQ AW | at most 12 cycles | 12 cycles, worst of 50 | `make test` (`top_completion_latency_idle_s1`) |
-| flip-flops outside SRAM macros | at most 11,000 | 10,243 (release 1.0: 10,146) | `make synth` |
-| worst setup slack after synthesis, 333 MHz slow corner | 0 or more | +157.6 ps | `make synth` |
-| layout: setup and hold slack (hold repair margin 50 ps), router DRC | 0 or more, 0 | +647.6 ps (slow corner), +38.8 ps (fast corner), 0 violations | `make pnr` |
-| netlists equal to the RTL | proved | synthesized and routed both proved (35 s each) | `make -C syn equiv-synth equiv-route` |
-| synthesized netlist, `four_slot` and reset from X | pass | both pass (1,911 checks in `four_slot`, 405 from X) | `make -C syn netlist-test netlist-check` |
+| flip-flops outside SRAM macros | at most 11,000 | 10,248 (release 1.0: 10,146) | `make synth` |
+| worst setup slack after synthesis, 333 MHz slow corner | 0 or more | +142.1 ps | `make synth` |
+| layout: setup and hold slack (hold repair margin 50 ps), router DRC | 0 or more, 0 | +768.9 ps (slow corner), +28.5 ps (fast corner), 0 violations | `make pnr` |
+| layout: worst input setup and output hold paths | 0 or more | +1045.1 ps (`rst`, slow corner), +28.5 ps (`media_abort_req`, fast corner) | `make -C syn port-timing` |
+| netlists equal to the RTL | proved | synthesized and routed both proved (32 s and 28 s) | `make -C syn equiv-synth equiv-route` |
+| synthesized netlist, `four_slot` and reset from X | pass | both pass (1,924 checks in `four_slot`, 405 from X) | `make -C syn netlist-test netlist-check` |
 | completion invariants at 4 CQ slots, 2 SQs, 4 tags | proved | proved unbounded by k-induction (depth 4, 9 and 10) | `make formal` |
 | mutants (45 rows of Rottnest-NVMe, 21 of the FTL run in CI) | every one killed, proved equivalent or waived (at most two) | 62 killed, 3 proved equivalent, 1 waived | `make mutants` |
 | line and branch coverage of the RTL | at least 90% each | 99.1% lines, 99.1% branches, every cover point reached (760 s on 8 cores shared with other runs) | `make coverage` |
 | protocol models | no error within 5 minutes | ring 65 s, completion path 107 s, H2M credits 332,006 states in 8 s (machine shared with other runs); 33 seeded faults found | `make model`, `make -C model mutants` |
 
 The known-issues list is `doc/known_issues.rst`. Layout is run on the whole
-design (48,397 cells after synthesis), not unit by unit.
+design (48,252 cells after synthesis), not unit by unit.
 
 ## Rottnest FTL (companion block)
 
