@@ -305,9 +305,10 @@ CC.SHN written 01/10   I/O SQs are no longer fetched (admin goes on). An I/O
                        SQ claim already sent to the context store still ends
                        in its read, and CSTS.SHST becomes 01 once that read
                        has started, so no I/O SQ read starts once SHST reads
-                       01. Until then SHST reads 00. This takes a few
-                       cycles, or longer while the AXI read address channel
-                       is held or bus mastering is off. Event 4 is logged
+                       01. Until then SHST reads 00, while the claim passes
+                       the context store and the AXI read address channel
+                       (typically under 20 cycles, longer while the channel
+                       is held or bus mastering is off). Event 4 is logged
                        once every I/O SQ read has returned its entries, so
                        BUSY_TAGS counts every I/O command fetched before the
                        event. A controller reset that starts before event 4
