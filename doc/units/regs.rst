@@ -120,9 +120,15 @@ its result is ignored. ``media_abort_req`` is raised only while
 ``media_abort_ack`` is low, so a reset that starts before the FTL has dropped the
 acknowledge of the previous one waits for it.
 
-A full-strobe CC write with SHN non-zero in state 2 while SHST is 00 sets SHST
-to 01 and logs SHUTDOWN. SHUTDOWN_DONE then moves SHST from 01 to 10. SHN writes in
-other states, or while SHST is not 00, change only the CC field.
+A full-strobe CC write with SHN non-zero in state 2 while SHST is 00 clears
+``fetch_en_io`` and starts the shutdown wait. SHST becomes 01 in the cycle after
+the SQ fetch shows ``io_ar_pending`` low, so the read of an I/O claim that was
+already in the store has been accepted by then. SHUTDOWN is logged in the cycle
+after ``io_fetch_open`` is seen low, when every I/O read has returned its last
+beat and the tracker has counted its entries. Clearing CC.EN during either wait
+ends it without the event. SHUTDOWN_DONE then moves SHST from 01 to 10. SHN
+writes in other states, during the wait or while SHST is not 00 change only the
+CC field.
 ``fetch_fatal`` and ``wr_fatal_valid`` set CFS in every state. RDY stays 1
 during the reset and falls with ``ctl_clear``.
 

@@ -99,6 +99,16 @@ queue. The unit keeps one consume open on the store at a time. When the store
 answers, ``cons_done_valid`` pulses in the next cycle with ``cons_done_count`` = n,
 so every entry of a clean read is released to the tracker by exactly one pulse.
 
+Shutdown flags
+--------------
+
+Two outputs tell the sequencer when I/O fetch has stopped. ``io_ar_pending`` is
+high while the open claim is for an I/O SQ and its read has not been accepted,
+from ``claim_valid`` to ``fetch_ar_ready`` or to a response that grants nothing.
+``io_fetch_open`` is also high while an I/O read is in flight, from its granted
+response to its last beat. Both are decoded from flops. Neither rises while
+``fetch_en_io`` is low, because no I/O claim can start then.
+
 Read errors
 -----------
 
@@ -129,10 +139,11 @@ consume queue                   44     four places of {SQID, count}, pointers, c
 arbiter pointer                 33     round-robin mask
 burst state                     15     current SQ, commands left, open and no-limit
 claim, reservation, consume     37     requests, pulses, open reads, fatal flag
+I/O reads in flight             3      count behind ``io_fetch_open``
 ==============================  =====  ===============================================
 
-Synthesis of the unit alone at 333 MHz gives 501 flops and closes timing with about
-0.75 ns to spare, the longest path running from the fetch enables and
+Synthesis of the unit alone at 333 MHz gives 504 flops and closes timing with about
+0.57 ns to spare, the longest path running from the fetch enables and
 ``rsv_avail_io`` through the arbiter into its pointer.
 
 Hazards
