@@ -481,6 +481,15 @@ shutdown_writes           CC.SHN with Writes held at the FTL. SHST reads 01 at o
                           shutdown, entries rung afterwards are never fetched, SHST reads 10
                           only after SHUTDOWN_DONE, and firmware writes SHUTDOWN_DONE only
                           when every fetched command has its entry.
+shutdown_fetch_stop       Six I/O SQs rung with one Read each in turn, and CC.SHN (01 and 10
+                          in turn) written 0 to 17 cycles after the fourth, fifth or sixth
+                          doorbell, then CSTS read at once, over 18 controller resets. No I/O SQ read starts after SHST reads 01 or firmware sees
+                          event 4, the admin SQ is still read and its command completes,
+                          every command fetched before completes, every other one is never
+                          read and has no entry until the controller reset drops it, and no
+                          media command or I/O entry follows SHST 10. At least one trial
+                          must write CC within 20 cycles of a doorbell whose SQ was not yet
+                          read, and the test prints how many did.
 ctrl_reset_full           128 busy tags (BUSY_TAGS) and packets open on both streams, then
                           CC.EN cleared, the second time during a shutdown. When RDY reads 0
                           every host read and write has its response, one abort handshake
@@ -583,6 +592,7 @@ deferred_post_cq_full         a deferred post finds its CQ full
 bme_h2m_packet_half_sent      an H2M packet is half sent when bus mastering stops
 h2m_filler_chunk              an H2M chunk is finished with filler
 prp_pool_commands_waiting     list commands wait while 8 are at the FTL
+shutdown_with_fetch_pending   CC.SHN is written while a rung SQ waits for its read
 ============================  ==================================================
 
 Coverage

@@ -1441,6 +1441,7 @@
         if (!found) run_modes_test(name, found);
         if (!found) run_dispatch_test(name, found);
         if (!found) run_media_test(name, found);
+        if (!found) run_shutdown_test(name, found);
         if (!found) fail($sformatf("unknown test %s", name));
       end
     endcase

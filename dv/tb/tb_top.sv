@@ -396,6 +396,7 @@ module tb_top;
 `include "tb_tests_modes.svh"
 `include "tb_tests_media.svh"
 `include "tb_tests_dispatch.svh"
+`include "tb_tests_shutdown.svh"
 
   // Final report, exactly one result line
   task automatic report();
