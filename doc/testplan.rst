@@ -490,6 +490,13 @@ shutdown_fetch_stop       Six I/O SQs rung with one Read each in turn, and CC.SH
                           media command or I/O entry follows SHST 10. At least one trial
                           must write CC within 20 cycles of a doorbell whose SQ was not yet
                           read, and the test prints how many did.
+disable_fetch_stop        Four I/O SQs with six Reads and Writes of up to 16 KiB each, and
+                          CC.EN cleared 0 to 300 cycles after the doorbells, over 12 controller
+                          resets. No AR or AW starts and no media command is offered after
+                          firmware reads event 5 or FW_STATUS state 3. The specification gives
+                          no cycle for "at once", so the test prints the requests that start
+                          after the CC write's response instead of failing on them. At least
+                          one trial must clear CC.EN within 20 cycles of a new host request.
 ctrl_reset_full           128 busy tags (BUSY_TAGS) and packets open on both streams, then
                           CC.EN cleared, the second time during a shutdown. When RDY reads 0
                           every host read and write has its response, one abort handshake

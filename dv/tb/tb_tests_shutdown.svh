@@ -1,4 +1,4 @@
-// Shutdown fetch tests
+// Shutdown and disable fetch tests
 
   localparam int SHN_QUEUES = 6;
   localparam int SHN_RING = 8;
@@ -54,7 +54,7 @@
     shn_io_cq_after_10 = 0;
   endfunction
 
-  // First of the two points from which no I/O SQ may be fetched: SHST read as 01, event 4 seen by firmware
+  // No I/O SQ may be read after SHST reads 01 or firmware sees event 4, whichever comes first
   function automatic longint unsigned shn_stop();
     if (shn_01_cycle == 0) return shn_evt4_cycle;
     if (shn_evt4_cycle == 0) return shn_01_cycle;
@@ -213,7 +213,7 @@
     shn_clear();
     shn_armed = 1;
 
-    // ring the SQs in turn and write CC.SHN after the doorbell of SQ after
+    // ring SQs in turn, CC.SHN after the chosen doorbell
     for (int q = 1; q <= after; q++) ring_sq(q);
     wait_cycles(delay);
     bar0_write(REG_CC, 32'h0046_0001 | (32'(shn) << 14));
@@ -318,7 +318,7 @@
       end
       for (int q = 1; q <= SHN_QUEUES; q++) begin
         create_pair(q, SHN_RING, SHN_RING, q);
-        // keep CIDs apart from those dropped by earlier resets
+        // Keep CIDs apart from those dropped by earlier resets, so a stale entry cannot match a new command
         sq_cid_next[q] = 16 * t;
       end
       after = SHN_QUEUES - (t % 3);
@@ -333,11 +333,202 @@
     check(hits > 0, "no trial wrote CC.SHN while a rung SQ waited for its fetch");
   endtask
 
+  // Port observations around a controller reset
+  bit dis_armed;
+  longint unsigned dis_cc_cycle;
+  longint unsigned dis_b_cycle;
+  longint unsigned dis_evt5_cycle;
+  longint unsigned dis_state3_cycle;
+  longint unsigned dis_last_req;
+  longint unsigned dis_prev_req;
+  bit dis_busy;
+  int dis_req_after_b;
+  int dis_fetch_after_b;
+  int dis_late_req;
+  string dis_late_what;
+  int dis_late_media;
+  bit dis_cc_pending;
+  bit dis_ar_wait;
+  bit dis_aw_wait;
+  bit dis_media_prev;
+  bit dis_bar0_aw_seen;
+  bit dis_bar0_w_seen;
+  bit [13:0] dis_bar0_waddr;
+  bit [31:0] dis_bar0_wdata;
+  bit [11:0] dis_fw_raddr;
+
+  function automatic void dis_clear();
+    dis_cc_cycle = 0;
+    dis_b_cycle = 0;
+    dis_evt5_cycle = 0;
+    dis_state3_cycle = 0;
+    dis_last_req = 0;
+    dis_prev_req = 0;
+    dis_busy = 0;
+    dis_req_after_b = 0;
+    dis_fetch_after_b = 0;
+    dis_late_req = 0;
+    dis_late_what = "";
+    dis_late_media = 0;
+    dis_cc_pending = 0;
+  endfunction
+
+  // First point at which firmware can see the reset (event 5, or FW_STATUS state 3)
+  function automatic longint unsigned dis_stop();
+    if (dis_evt5_cycle == 0) return dis_state3_cycle;
+    if (dis_state3_cycle == 0) return dis_evt5_cycle;
+    return (dis_evt5_cycle < dis_state3_cycle) ? dis_evt5_cycle : dis_state3_cycle;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst) begin
+      dis_ar_wait = 0;
+      dis_aw_wait = 0;
+      dis_media_prev = 0;
+      dis_bar0_aw_seen = 0;
+      dis_bar0_w_seen = 0;
+    end else if (dis_armed) begin
+      longint unsigned stop;
+      bit new_ar;
+      bit new_aw;
+      stop = dis_stop();
+
+      // new host reads and writes
+      new_ar = m_axi_arvalid && !dis_ar_wait;
+      new_aw = m_axi_awvalid && !dis_aw_wait;
+      if ((new_ar || new_aw) && dis_cc_cycle == 0) dis_prev_req = cycle;
+      if ((new_ar || new_aw) && dis_cc_cycle != 0 && cycle > dis_cc_cycle) begin
+        dis_last_req = cycle;
+        if (dis_b_cycle != 0 && cycle > dis_b_cycle) begin
+          dis_req_after_b++;
+          if (new_ar && m_axi_arid == 2'd0) dis_fetch_after_b++;
+        end
+        if (stop != 0 && cycle > stop) begin
+          if (dis_late_req == 0)
+            dis_late_what = $sformatf("%s ID %0d at 0x%0h at cycle %0d, %0d cycles after the CC write (cycle %0d), firmware saw the reset at %0d",
+                                      new_ar ? "AR" : "AW", new_ar ? m_axi_arid : m_axi_awid,
+                                      new_ar ? m_axi_araddr : m_axi_awaddr, cycle, cycle - dis_cc_cycle, dis_cc_cycle, stop);
+          dis_late_req++;
+        end
+      end
+      dis_ar_wait = m_axi_arvalid && !m_axi_arready;
+      dis_aw_wait = m_axi_awvalid && !m_axi_awready;
+
+      // new media commands
+      if (m_media_cmd_valid && !dis_media_prev && stop != 0 && cycle > stop) dis_late_media++;
+      dis_media_prev = m_media_cmd_valid && !m_media_cmd_ready;
+
+      // the CC write that clears EN, and its response
+      if (s_bar0_awvalid && s_bar0_awready) begin
+        dis_bar0_aw_seen = 1;
+        dis_bar0_waddr = s_bar0_awaddr;
+      end
+      if (s_bar0_wvalid && s_bar0_wready) begin
+        dis_bar0_w_seen = 1;
+        dis_bar0_wdata = s_bar0_wdata;
+      end
+      if (dis_bar0_aw_seen && dis_bar0_w_seen) begin
+        if (dis_bar0_waddr == REG_CC && !dis_bar0_wdata[0] && dis_cc_cycle == 0) begin
+          dis_cc_cycle = cycle;
+          dis_cc_pending = 1;
+          dis_busy = dis_prev_req != 0 && cycle <= dis_prev_req + SHN_FETCH_LATENCY;
+        end
+        dis_bar0_aw_seen = 0;
+        dis_bar0_w_seen = 0;
+      end
+      if (s_bar0_bvalid && s_bar0_bready && dis_cc_pending) begin
+        dis_b_cycle = cycle;
+        dis_cc_pending = 0;
+      end
+
+      // firmware reads of the event log and FW_STATUS
+      if (s_fw_arvalid && s_fw_arready) dis_fw_raddr = s_fw_araddr;
+      if (s_fw_rvalid && s_fw_rready) begin
+        if (dis_fw_raddr == FW_EVT_HEAD && s_fw_rdata[31] && s_fw_rdata[27:24] == 5 && dis_evt5_cycle == 0)
+          dis_evt5_cycle = cycle;
+        if (dis_fw_raddr == FW_STATUS && s_fw_rdata[10:8] == 3 && dis_state3_cycle == 0) dis_state3_cycle = cycle;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------
+  // disable_fetch_stop: CC.EN cleared across a run of fetches and transfers
+  // ---------------------------------------------------------------
+  task automatic test_disable_fetch_stop();
+    /*verilator no_inline_task*/
+    bit ok;
+    int trials;
+    int busy_trials;
+    int after_b_trials;
+    int fetch_after_b_trials;
+    int worst_gap;
+    if (!$value$plusargs("DIS_TRIALS=%d", trials)) trials = 12;
+    busy_trials = 0;
+    after_b_trials = 0;
+    fetch_after_b_trials = 0;
+    worst_gap = 0;
+    fw_reset_ack_delay = 200;
+    start_models(8, 8, ok);
+    if (!ok) return;
+
+    for (int t = 0; t < trials; t++) begin
+      int delay;
+      if (t > 0) begin
+        host_enable(8, 8, ok);
+        if (!ok) return;
+      end
+      for (int q = 1; q <= 4; q++) begin
+        create_pair(q, 16, 16, q);
+        sq_cid_next[q] = 64 * t;
+      end
+
+      // queue Reads and Writes on four SQs and ring them in turn
+      for (int q = 1; q <= 4; q++) begin
+        for (int i = 0; i < 6; i++) begin
+          tb_cmd c;
+          c = host_gen_io(q, (i % 2) ? 1 : 2, 16384, 1);
+          host_submit(c);
+        end
+      end
+      dis_clear();
+      dis_armed = 1;
+      for (int q = 1; q <= 4; q++) ring_sq(q);
+      delay = 25 * t + $urandom_range(24);
+      wait_cycles(delay);
+
+      // clear CC.EN and wait for RDY to fall
+      host_disable(ok);
+      modes_settle(200);
+      dis_armed = 0;
+      if (dis_last_req > dis_cc_cycle && int'(dis_last_req - dis_cc_cycle) > worst_gap) worst_gap = int'(dis_last_req - dis_cc_cycle);
+      if (dis_busy) busy_trials++;
+      if (dis_req_after_b > 0) after_b_trials++;
+      if (dis_fetch_after_b > 0) fetch_after_b_trials++;
+      check(dis_cc_cycle != 0 && dis_b_cycle > dis_cc_cycle, "the CC write or its response was not seen");
+      check(dis_stop() != 0, "firmware never saw the controller reset");
+      check(dis_late_req == 0, $sformatf("%0d host reads or writes started after firmware saw the reset, first: %s",
+                                         dis_late_req, dis_late_what));
+      check(dis_late_media == 0, $sformatf("%0d media commands offered after firmware saw the reset", dis_late_media));
+      $display("[%0d] disable_fetch_stop: trial %0d, CC.EN cleared %0d cycles after the doorbells, CC at %0d (last request before it at %0d), BRESP at %0d, event 5 at %0d, state 3 at %0d, last new request at %0d, %0d requests after BRESP (%0d fetches)",
+               cycle, t, delay, dis_cc_cycle, dis_prev_req, dis_b_cycle, dis_evt5_cycle, dis_state3_cycle, dis_last_req,
+               dis_req_after_b, dis_fetch_after_b);
+      host_drop_all();
+    end
+
+    fw_reset_ack_delay = 0;
+    $display("[%0d] disable_fetch_stop: %0d of %0d trials cleared CC.EN within %0d cycles of a new host read or write",
+             cycle, busy_trials, trials, SHN_FETCH_LATENCY);
+    $display("[%0d] disable_fetch_stop: new requests after the CC write's response in %0d trials (fetches in %0d), at most %0d cycles after the write",
+             cycle, after_b_trials, fetch_after_b_trials, worst_gap);
+    check(busy_trials > 0, "no trial cleared CC.EN while host reads or writes were being issued");
+  endtask
+
   task automatic run_shutdown_test(string name, output bit found);
     /*verilator no_inline_task*/
     found = 1'b1;
     case (name)
       "shutdown_fetch_stop": test_shutdown_fetch_stop();
+      "disable_fetch_stop":  test_disable_fetch_stop();
       default: found = 1'b0;
     endcase
   endtask
