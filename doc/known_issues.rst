@@ -10,9 +10,7 @@ run.
 Failing tests
 -------------
 
-* Test ``top_shutdown_fetch_stop_s1`` fails: an I/O SQ is read after CSTS.SHST reads 01, and firmware that sees BUSY_TAGS 0 after event 4 writes SHUTDOWN_DONE while fetched commands are still to complete.
-* Test ``top_shutdown_fetch_stop_s2`` fails: an I/O SQ is read after CSTS.SHST reads 01, and firmware that sees BUSY_TAGS 0 after event 4 writes SHUTDOWN_DONE while fetched commands are still to complete.
-* Test ``top_shutdown_fetch_stop_s3`` fails: an I/O SQ is read after CSTS.SHST reads 01, and firmware that sees BUSY_TAGS 0 after event 4 writes SHUTDOWN_DONE while fetched commands are still to complete.
+None.
 
 Checks not run in CI
 --------------------
