@@ -194,3 +194,67 @@
                                                               errors_dir + errors_map + errors_sb));
     fw_pause(0, ok);
   endtask
+
+  // Raw buffer address register
+  localparam int LAYOUT_REG_GCOP_ADDR = 'h0A0;
+
+  // Firmware register writes and reads in flight on the slave
+  int layout_aw_q[$];
+  bit [35:0] layout_w_q[$];
+  int layout_ar_q[$];
+  // set while the FTL may be enabled, so that a write to an RW* register is ignored
+  bit layout_locked;
+  bit layout_enable;
+
+  function automatic void layout_write(int addr, bit [31:0] data);
+    case (addr)
+      REG_CTRL: begin
+        layout_enable = data[0];
+        if (data[0]) layout_locked = 1;
+      end
+      LAYOUT_REG_GCOP_ADDR: layout_raw_bases.push_back({layout_raw_bases[$][63:32], data[31:12], 12'h000});
+      LAYOUT_REG_GCOP_ADDR + 4: layout_raw_bases.push_back({data, layout_raw_bases[$][31:0]});
+      default: ;
+    endcase
+    if (layout_locked) return;
+    case (addr)
+      REG_CAPACITY: layout_capacity = data[28:0];
+      REG_DIR_BASE: layout_dir_base[31:0] = {data[31:12], 12'h000};
+      REG_DIR_BASE + 4: layout_dir_base[63:32] = data;
+      REG_FTAB_BASE: layout_ftab_base[31:0] = {data[31:12], 12'h000};
+      REG_FTAB_BASE + 4: layout_ftab_base[63:32] = data;
+      REG_FRAME_BASE: layout_frame_base[31:0] = {data[31:12], 12'h000};
+      REG_FRAME_BASE + 4: layout_frame_base[63:32] = data;
+      REG_FRAMES: if (data[12:0] >= 1 && data[12:0] <= 4096) layout_frames = data[12:0];
+      default: ;
+    endcase
+  endfunction
+
+  // Follow the layout registers from the firmware slave
+  always @(posedge clk) begin
+    if (rst) begin
+      layout_aw_q.delete();
+      layout_w_q.delete();
+      layout_ar_q.delete();
+      layout_locked = 0;
+      layout_enable = 0;
+      layout_reset();
+    end else begin
+      if (fw_awvalid && fw_awready) layout_aw_q.push_back(fw_awaddr);
+      if (fw_wvalid && fw_wready) layout_w_q.push_back({fw_wstrb, fw_wdata});
+      while (layout_aw_q.size() > 0 && layout_w_q.size() > 0) begin
+        int addr;
+        bit [35:0] w;
+        addr = layout_aw_q.pop_front();
+        w = layout_w_q.pop_front();
+        if (w[35:32] == 4'hF) layout_write(addr, w[31:0]);
+      end
+
+      // Release the lock once ENABLE is clear and FTL_STATUS reads disabled
+      if (fw_arvalid && fw_arready) layout_ar_q.push_back(fw_araddr);
+      if (fw_rvalid && fw_rready && layout_ar_q.size() > 0) begin
+        if (layout_ar_q.pop_front() == REG_STATUS && !layout_enable && !fw_rdata[0]) layout_locked = 0;
+      end
+    end
+  end
+

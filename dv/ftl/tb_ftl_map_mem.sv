@@ -151,6 +151,60 @@ module tb_ftl_map_mem #(
     return ((addr + (len + 1) * 8 - 1) >> 12) != (addr >> 12);
   endfunction
 
+  // Regions of the layout the firmware registers set
+  localparam int REGION_NONE = 0;
+  localparam int REGION_DIR = 1;
+  localparam int REGION_FTAB = 2;
+  localparam int REGION_FRAMES = 3;
+  localparam int REGION_RAW = 4;
+
+  function automatic int region_of(longint unsigned addr);
+    if (addr >= layout_dir_base && addr < layout_dir_base + 4 * layout_segments()) return REGION_DIR;
+    if (addr >= layout_ftab_base && addr < layout_ftab_base + 8 * layout_frames) return REGION_FTAB;
+    if (addr >= layout_frame_base && addr < layout_frame_base + 4096 * layout_frames) return REGION_FRAMES;
+    foreach (layout_raw_bases[i])
+      if (addr >= layout_raw_bases[i] && addr < layout_raw_bases[i] + 4 * 4096) return REGION_RAW;
+    return REGION_NONE;
+  endfunction
+
+  function automatic string layout_text();
+    return $sformatf("directory 0x%0h (%0d segments), frame table 0x%0h, frames 0x%0h (%0d)", layout_dir_base,
+                     layout_segments(), layout_ftab_base, layout_frame_base, layout_frames);
+  endfunction
+
+  // Single beats on ID 0 reach the directory, the frame table and the frames, and 4 KiB moves on ID 1
+  // the frames and the raw buffer
+  function automatic void check_region(string what, int id, longint unsigned addr);
+    int region;
+    region = region_of(addr);
+    if (id == 0)
+      check(region == REGION_DIR || region == REGION_FTAB || region == REGION_FRAMES,
+            $sformatf("map %s ID 0 at 0x%0h, outside the directory, frame table and frames (%s)", what, addr,
+                      layout_text()));
+    else
+      check(region == REGION_FRAMES || region == REGION_RAW,
+            $sformatf("map %s ID %0d at 0x%0h, outside the frames and the raw buffer (%s)", what, id, addr,
+                      layout_text()));
+  endfunction
+
+  // An entry write names its own four bytes, a frame-table write the whole word
+  function automatic void check_entry_strobe(longint unsigned addr, bit [7:0] strb);
+    int region;
+    region = region_of(addr);
+    if (region == REGION_FTAB) begin
+      check(strb == 8'hFF, $sformatf("map write of the frame-table entry at 0x%0h with strobe 0x%02h, not 0xFF", addr,
+                                     strb));
+    end else if (region == REGION_DIR || region == REGION_FRAMES) begin
+      check(strb == 8'h0F || strb == 8'hF0,
+            $sformatf("map write of the %s entry at 0x%0h with strobe 0x%02h, not 0x0F or 0xF0",
+                      region == REGION_DIR ? "directory" : "map", addr, strb));
+      if (region == REGION_DIR && strb == 8'hF0)
+        check((addr - layout_dir_base) / 4 + 1 < layout_segments(),
+              $sformatf("map write of directory entry %0d, past the last segment %0d", (addr - layout_dir_base) / 4 + 1,
+                        layout_segments() - 1));
+    end
+  endfunction
+
   // Serial of the newest write accepted so far, of one ID or of any
   function automatic longint unsigned newest_write(int id, bit any_id);
     longint unsigned s;
@@ -251,6 +305,7 @@ module tb_ftl_map_mem #(
         check(!crosses_4k(araddr, arlen), $sformatf("map AR 0x%0h len %0d crosses 4 KiB", araddr, arlen));
         check((arid == 0 && arlen == 0) || (arid == 1 && arlen == 63 && araddr[8:0] == 0),
               $sformatf("map AR ID %0d address 0x%0h with %0d beats", arid, araddr, arlen + 1));
+        check_region("read", id, araddr);
         r.addr = araddr;
         r.len = arlen;
         r.beat = 0;
@@ -321,6 +376,7 @@ module tb_ftl_map_mem #(
         check(!crosses_4k(awaddr, awlen), $sformatf("map AW 0x%0h len %0d crosses 4 KiB", awaddr, awlen));
         check((awid == 0 && awlen == 0) || (awid == 1 && awlen == 63 && awaddr[8:0] == 0),
               $sformatf("map AW ID %0d address 0x%0h with %0d beats", awid, awaddr, awlen + 1));
+        check_region("write", awid, awaddr);
         a.id = awid;
         a.addr = awaddr;
         a.len = awlen;
@@ -354,8 +410,8 @@ module tb_ftl_map_mem #(
           w.strb.push_back(w_strb_q.pop_front());
           last = w_last_q.pop_front();
           check(last == (b == a.len), $sformatf("map WLAST %0d on beat %0d of a %0d-beat burst", last, b, a.len + 1));
-          check(a.id == 0 ? (w.strb[b] == 8'h0F || w.strb[b] == 8'hF0 || w.strb[b] == 8'hFF) : w.strb[b] == 8'hFF,
-                $sformatf("map write ID %0d to 0x%0h with strobe 0x%0h", a.id, a.addr, w.strb[b]));
+          if (a.id == 0) check_entry_strobe(a.addr, w.strb[b]);
+          else check(w.strb[b] == 8'hFF, $sformatf("map write ID %0d to 0x%0h with strobe 0x%0h", a.id, a.addr, w.strb[b]));
         end
         w.due = cycle + $urandom_range(map_wr_lat_max, 1);
         foreach (wr_pending[i])

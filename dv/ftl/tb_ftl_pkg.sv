@@ -563,4 +563,29 @@ package tb_ftl_pkg;
     return 1;
   endfunction
 
+  // -------------------------------------------------------------------
+  // Map memory layout as the firmware registers hold it
+  // -------------------------------------------------------------------
+  longint unsigned layout_dir_base;
+  longint unsigned layout_ftab_base;
+  longint unsigned layout_frame_base;
+  int layout_frames = 1;
+  int layout_capacity;
+  // every raw buffer address firmware has set since reset
+  longint unsigned layout_raw_bases[$];
+
+  function automatic void layout_reset();
+    layout_dir_base = 0;
+    layout_ftab_base = 0;
+    layout_frame_base = 0;
+    layout_frames = 1;
+    layout_capacity = 0;
+    layout_raw_bases.delete();
+    layout_raw_bases.push_back(0);
+  endfunction
+
+  function automatic int layout_segments();
+    return (layout_capacity == 0) ? 0 : (layout_capacity - 1) / MAP_ENTRIES_PER_SEGMENT + 1;
+  endfunction
+
 endpackage
