@@ -258,3 +258,19 @@
     end
   end
 
+  // Flush in flight on each tag, or null
+  ftl_cmd flush_on_tag[128];
+
+  // Audit durability at every good Flush done
+  always @(posedge clk) begin
+    if (rst) begin
+      foreach (flush_on_tag[t]) flush_on_tag[t] = null;
+    end else begin
+      if (media_done_valid && media_done_ready && flush_on_tag[media_done_tag] != null) begin
+        if (media_done_status == ST_OK) flush_durable_check(flush_on_tag[media_done_tag]);
+        flush_on_tag[media_done_tag] = null;
+      end
+      if (media_cmd_valid && media_cmd_ready)
+        flush_on_tag[media_cmd_tag] = (media_cmd_opcode == OPC_FLUSH) ? u_media.tag_cmd[media_cmd_tag] : null;
+    end
+  end

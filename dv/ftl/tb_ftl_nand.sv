@@ -157,7 +157,13 @@ module tb_ftl_nand (
       read_issue_cycle[make_ppn(o.sb, o.page, o.die, 0)] = cycle;
     end else begin
       stat_erase_ops++;
+      erase_pending_add(block_key(o.sb, o.die), 1);
     end
+  endfunction
+
+  // Count erases under way on a block, whose units count as lost from the erase command on
+  function automatic void erase_pending_add(int bk, int n);
+    nand_erase_pending[bk] = (nand_erase_pending.exists(bk) ? nand_erase_pending[bk] : 0) + n;
   endfunction
 
   function automatic bit unit_is_zero(ref unit_data_t d);
@@ -254,6 +260,7 @@ module tb_ftl_nand (
       end
       nand_next_page[bk] = 0;
       nand_erase_cycle[bk] = cycle;
+      erase_pending_add(bk, -1);
       if (nand_erase_count.exists(bk)) nand_erase_count[bk]++;
       else nand_erase_count[bk] = 1;
       stat_erases++;
@@ -296,6 +303,7 @@ module tb_ftl_nand (
         rd_left[i] = 0;
       end
       for (int d = 0; d < 16; d++) die_q[d].delete();
+      nand_erase_pending.delete();
       prog_q.delete();
       rd_q.delete();
       done_q.delete();

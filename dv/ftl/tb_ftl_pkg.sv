@@ -588,4 +588,128 @@ package tb_ftl_pkg;
     return (layout_capacity == 0) ? 0 : (layout_capacity - 1) / MAP_ENTRIES_PER_SEGMENT + 1;
   endfunction
 
+  // -------------------------------------------------------------------
+  // Flush durability audit
+  // -------------------------------------------------------------------
+  localparam int unsigned TOKEN_UNKNOWN = 32'hFFFF_FFFF;
+
+  // erases accepted by the back end and not yet carried out, by block
+  int nand_erase_pending[int];
+  // token of each sector of a programmed data unit, and the program it was read from
+  int unsigned copy_tokens[longint unsigned][8];
+  longint unsigned copy_tokens_cycle[longint unsigned];
+
+  int unsigned stat_flush_audits;
+  longint unsigned stat_flush_lpns;
+  int unsigned stat_flush_overtaken;
+  int unsigned stat_flush_lost;
+
+  // Name the token each sector of a data copy holds, once per program
+  function automatic void decode_copy(longint unsigned ppn, int lpn);
+    if (copy_tokens_cycle.exists(ppn) && copy_tokens_cycle[ppn] == nand_prog_cycle[ppn]) return;
+    for (int s = 0; s < 8; s++) begin
+      longint unsigned sector;
+      bit [255:0] sec[16];
+      int unsigned tokens[$];
+      int unsigned found;
+      sector = longint'(lpn) * 8 + s;
+      for (int b = 0; b < 16; b++) sec[b] = nand_data[ppn][s * 16 + b];
+      tokens.push_back(0);
+      if (disk.exists(sector)) for (int i = 0; i < disk[sector].size(); i++) tokens.push_back(disk[sector][i].token);
+      copy_tokens[ppn][s] = sector_matches(sec, sector, tokens, found) ? found : TOKEN_UNKNOWN;
+    end
+    copy_tokens_cycle[ppn] = nand_prog_cycle[ppn];
+  endfunction
+
+  // Whether a unit is programmed as data of the LPN, with no erase of its block under way
+  function automatic bit copy_standing(longint unsigned ppn, int lpn);
+    int bk;
+    if (!unit_programmed(ppn) || meta_kind(nand_meta[ppn]) != KIND_DATA || meta_name(nand_meta[ppn]) != lpn) return 0;
+    bk = block_key(ppn_sb(ppn), ppn_die(ppn));
+    return !(nand_erase_pending.exists(bk) && nand_erase_pending[bk] > 0);
+  endfunction
+
+  // The last few copies of an LPN, for failure messages
+  function automatic string copy_history(int lpn);
+    string text;
+    int first;
+    text = "";
+    if (!lpn_copies.exists(lpn)) return "no copy was ever programmed";
+    first = lpn_copies[lpn].size() > 3 ? lpn_copies[lpn].size() - 3 : 0;
+    for (int i = first; i < lpn_copies[lpn].size(); i++) begin
+      longint unsigned ppn;
+      int bk;
+      ppn = lpn_copies[lpn][i];
+      bk = block_key(ppn_sb(ppn), ppn_die(ppn));
+      text = {text, $sformatf("%s0x%0h (superblock %0d die %0d page %0d) ", i == first ? "" : ", ", ppn, ppn_sb(ppn),
+                              ppn_die(ppn), ppn_page(ppn))};
+      if (copy_standing(ppn, lpn)) text = {text, "standing"};
+      else if (unit_programmed(ppn) && meta_name(nand_meta[ppn]) == lpn) text = {text, "under erase"};
+      else if (nand_erase_cycle.exists(bk)) text = {text, $sformatf("erased at %0d", nand_erase_cycle[bk])};
+      else text = {text, "gone"};
+    end
+    return text;
+  endfunction
+
+  // Whether a Read that started at ev may still return a token for a sector
+  function automatic bit token_allowed(longint unsigned sector, int unsigned token, longint unsigned ev);
+    if (!disk.exists(sector)) return token == 0;
+    for (int i = 0; i < disk[sector].size(); i++)
+      if (disk[sector][i].token == token) return !entry_superseded(sector, i, ev);
+    return 0;
+  endfunction
+
+  // At a Flush done, each LPN written by a Write done before the Flush was accepted must have a
+  // programmed copy of that data or newer. A copy whose block has an erase under way counts as lost.
+  function automatic void flush_durable_check(ftl_cmd f);
+    stat_flush_audits++;
+    cover_hit("flush_audited");
+    for (int lpn = 0; lpn < cfg_capacity_units; lpn++) begin
+      bit [7:0] covered;
+      bit overtaken;
+      bit found;
+      covered = 8'h00;
+      overtaken = 0;
+
+      // Mark the sectors of Writes done before the Flush was accepted
+      for (int s = 0; s < 8; s++) begin
+        longint unsigned sector;
+        sector = longint'(lpn) * 8 + s;
+        if (!disk.exists(sector)) continue;
+        for (int i = 0; i < disk[sector].size(); i++) begin
+          if (disk[sector][i].token != 0 && disk[sector][i].ok && disk[sector][i].end_ev < f.start_ev) covered[s] = 1'b1;
+          if (disk[sector][i].start_ev > f.start_ev && disk[sector][i].end_ev != EV_OPEN) overtaken = 1;
+        end
+      end
+      if (covered == 8'h00) continue;
+
+      // Find one standing copy, newest first, whose covered sectors hold allowed data
+      found = 0;
+      if (lpn_copies.exists(lpn)) begin
+        for (int i = lpn_copies[lpn].size() - 1; i >= 0 && !found; i--) begin
+          longint unsigned ppn;
+          bit all;
+          ppn = lpn_copies[lpn][i];
+          if (!copy_standing(ppn, lpn)) continue;
+          decode_copy(ppn, lpn);
+          all = 1;
+          for (int s = 0; s < 8 && all; s++)
+            if (covered[s] && !token_allowed(longint'(lpn) * 8 + s, copy_tokens[ppn][s], f.start_ev)) all = 0;
+          found = all;
+        end
+      end
+      stat_flush_lpns++;
+      if (overtaken) begin
+        stat_flush_overtaken++;
+        cover_hit("flush_lpn_overtaken");
+      end
+      if (!found) begin
+        stat_flush_lost++;
+        fail($sformatf("Flush tag %0d accepted at %0d done with no programmed copy of LPN %0d holding data it covers (sectors 0x%02h, %s); copies %s",
+                       f.tag, f.accept_cycle, lpn, covered,
+                       overtaken ? "a later Write to it is done" : "no later Write to it is done", copy_history(lpn)));
+      end
+    end
+  endfunction
+
 endpackage
