@@ -117,11 +117,95 @@
     return 1;
   endfunction
 
+  // ---------------------------------------------------------------
+  // flush_gc: Flushes overtaken by Writes to the units they cover while GC erases
+  // ---------------------------------------------------------------
+
+  // LPNs whose latest copy sits in the full superblock holding the fewest of them
+  function automatic void coldest_lpns(ref int lpns[$]);
+    int by_sb[int][$];
+    int best;
+    lpns.delete();
+    foreach (lpn_copies[lpn]) begin
+      longint p;
+      p = latest_copy(lpn);
+      if (p >= 0) by_sb[ppn_sb(p)].push_back(lpn);
+    end
+    best = -1;
+    foreach (by_sb[sb])
+      if (sb_full_on_flash(sb) && (best < 0 || by_sb[sb].size() < by_sb[best].size())) best = sb;
+    if (best >= 0) lpns = by_sb[best];
+  endfunction
+
+  // Random traffic in which each Flush is followed at once by Writes to the coldest superblock's LPNs
+  task automatic flush_overtake_traffic(input int ncmd, input int max_out);
+    int sent;
+    sent = 0;
+    while (sent < ncmd) begin
+      int r;
+      longint unsigned slba;
+      int nsect;
+      while (u_media.outstanding() >= max_out) @(posedge clk);
+      r = $urandom_range(99);
+      nsect = $urandom_range(8, 1);
+      slba = $urandom_range(int'(capacity_lbas()) - nsect);
+      if (r < 20) begin
+        void'(read_lba(slba, nsect - 1));
+      end else if (r < 82) begin
+        void'(write_lba(slba, nsect - 1));
+      end else begin
+        int lpns[$];
+        void'(flush_cmd());
+        coldest_lpns(lpns);
+        lpns.shuffle();
+        for (int i = 0; i < lpns.size() && i < 4; i++) void'(write_lba(longint'(lpns[i]) * 8, 7));
+        sent += (lpns.size() < 4) ? lpns.size() : 4;
+      end
+      sent++;
+      wait_cycles($urandom_range(40, 1));
+    end
+    wait_idle();
+  endtask
+
+  task automatic test_flush_gc();
+    bit ok;
+    int rounds;
+    cfg_lbads = 9;
+    cfg_capacity_units = 64;
+    cfg_dies = 2;
+    cfg_pages = 4;
+    cfg_superblocks = 14;
+    cfg_wm_start = 5;
+    cfg_wm_stop = 7;
+    cfg_wm_urgent = 4;
+    cfg_wm_reserve = 3;
+    // Slow programs keep each Flush open across more erases
+    flash_t_prog_min = 1500;
+    flash_t_prog_max = 3000;
+    flash_t_erase_min = 100;
+    flash_t_erase_max = 300;
+    if (!$value$plusargs("ROUNDS=%d", rounds)) rounds = 2;
+    bring_up(ok);
+    if (!ok) return;
+    fill_units(0, cfg_capacity_units);
+
+    for (int round = 0; round < rounds; round++) begin
+      flush_overtake_traffic(500, 8);
+      $display("[%0d] flush_gc: round %0d, %0d Flushes audited over %0d LPNs, %0d LPNs overtaken by a later Write, %0d erases",
+               cycle, round, stat_flush_audits, stat_flush_lpns, stat_flush_overtaken, stat_erases);
+      quiesce_and_audit($sformatf("after round %0d", round));
+    end
+    check(stat_flush_audits >= 50, $sformatf("only %0d Flushes were audited", stat_flush_audits));
+    check(stat_flush_overtaken > 0, "no Flush had a covered LPN overtaken by a later Write");
+    check(stat_erases > 0, "GC erased no superblock");
+  endtask
+
   task automatic run_store_test(input string name);
     case (name)
       "first_unit":       test_first_unit();
       "first_write":      test_first_write();
       "loaded_gc":        test_loaded_gc();
+      "flush_gc":         test_flush_gc();
       default:            run_ops_test(name);
     endcase
   endtask
