@@ -48,9 +48,13 @@ map memory        Sparse 64-bit memory behind an AXI4 slave with random ready, r
                   random seeds it may also pass earlier writes of its own ID that have
                   no B yet, which the specification allows. It checks INCR bursts of
                   8-byte beats, aligned addresses, no 4 KiB crossing, single beats on
-                  ID 0 with a 4- or 8-byte strobe, 64-beat bursts on 512-byte
-                  boundaries on ID 1, WLAST, and that AR, AW and W are held until
-                  taken.
+                  ID 0, 64-beat bursts on 512-byte boundaries on ID 1, WLAST, and that
+                  AR, AW and W are held until taken. It follows the layout registers
+                  that firmware writes and checks that every ID 0 access falls in the
+                  directory, the frame table or the frames and every ID 1 burst in the
+                  frames or a raw buffer, that a directory or map entry write has
+                  strobe 0x0F or 0xF0 and a frame-table write strobe 0xFF, and that no
+                  directory write passes the last segment.
 NAND back end     Dies that run their operations in the order accepted, each after a
                   random array time (zero for the budgets). It stores every programmed
                   unit's data and 96-bit metadata and the erased or programmed state of
@@ -89,7 +93,9 @@ assertions run throughout and a failed assertion fails the row.
 
 Durability is checked at each done: a FUA Write, and every Write finished before
 a Flush was accepted, must have a programmed copy of every unit holding its data
-or a later Write's.
+or a later Write's. At every good Flush done the check covers every LPN written
+before the Flush was accepted, including those an earlier Flush already covered.
+A copy whose block has an erase in flight counts as lost.
 
 Audits
 ------
@@ -162,6 +168,22 @@ row                                what it does
 ``ftl_random_s1`` to ``_s3``       Reads, Writes (one in twenty with FUA) and Flushes of 512 bytes to
                                    128 KiB over a small drive three quarters full, three rounds of
                                    250 commands, each followed by an audit.
+``ftl_first_unit_s1``              The first command after bring-up of a 128-unit drive with 4 frames
+                                   is a 4 KiB Read of LPN 0, whose segment is NEVER_WRITTEN. It must
+                                   return zeros with status 0. A Write of the unit and a Read back
+                                   follow.
+``ftl_first_write_s1``             The same drive with a 4 KiB Write of LPN 0 as the first command.
+``ftl_loaded_gc_s1``               A drive loaded with 16 valid units in superblock 0 and the map
+                                   unit in superblock 1, with 8 free superblocks at GC's start mark.
+                                   Both must be erased and freed with one erase each, GC_ACTIVE must
+                                   clear, and the data must read back.
+``ftl_first_unit_macros_s1``       ``ftl_first_unit_s1`` built on the memory macro models.
+``ftl_first_write_macros_s1``      ``ftl_first_write_s1`` built on the memory macro models.
+``ftl_loaded_gc_macros_s1``        ``ftl_loaded_gc_s1`` built on the memory macro models.
+``ftl_flush_gc_s1``, ``_s2``       Random Reads, Writes and Flushes over a 64-unit drive with 14
+                                   superblocks and GC marks 5, 7, 4 and 3. Each Flush is followed by
+                                   Writes to the LPNs of the full superblock holding the fewest, so
+                                   that they overtake data the Flush covers while GC erases it.
 =================================  ===================================================================
 
 Budgets
