@@ -105,6 +105,13 @@ unit              memory                            macros
                                                     word
 ================  ================================  ============================================
 
+A macro's read data is defined only in the cycle after a read. In every other
+cycle its output is undefined, whereas the behavioural wrappers hold the last word
+read, so every unit uses read data only in the cycle after its read or registers
+it then. The map engine reads the payload of its staged operation again in every
+cycle that the stage waits and in the cycle of a finish, because the response is
+driven from the register file output in the cycle after the finish.
+
 The free FIFO is a list linked through the superblock table: the VPC field of a
 FREE entry holds the next free superblock.
 

@@ -162,7 +162,17 @@ row                                what it does
 ``ftl_random_s1`` to ``_s3``       Reads, Writes (one in twenty with FUA) and Flushes of 512 bytes to
                                    128 KiB over a small drive three quarters full, three rounds of
                                    250 commands, each followed by an audit.
+``ftl_*_macros_s1``                The test of the row of the same name without ``_macros``, built on
+                                   the simulation models of the SRAM macros (``dv/ftl/tb_macros.f``).
+                                   The models drive their read data undefined in every cycle that
+                                   follows no read, so these rows fail where a unit uses read data
+                                   later than the cycle after its read.
 =================================  ===================================================================
+
+The unit-test list has macro rows too: ``ftl_map_macros_s1`` and
+``ftl_map_mcache_macros_s1`` for the map path, and ``ftl_blk_macros_s1``, the only
+row that reaches banks 1 to 3 of the superblock table, because no top-level test
+has more than 256 superblocks.
 
 Budgets
 -------

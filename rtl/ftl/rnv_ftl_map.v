@@ -546,8 +546,8 @@ module rnv_ftl_map (
     wire stage_done   = entry_ar_go || write_aw_go || finish_go;
     wire stage_open   = !stage_valid_reg || stage_done;
 
-    // The response is driven from the payload RAM output, so nothing is read in the
-    // cycle after a finish.
+    // The response is driven from the payload RAM output in the cycle after a finish,
+    // so the finish cycle takes no pick.
     wire pick_open   = stage_open && !finish_go;
     wire pick_finish = pick_open && finish_found;
     wire pick_write  = pick_open && !finish_found && write_found;
@@ -555,8 +555,11 @@ module rnv_ftl_map (
     wire pick        = pick_finish || pick_write || pick_entry;
     wire [OP_W-1:0] pick_op = finish_found ? finish_op : (write_found ? write_op : entry_op);
 
-    assign ram_rd_en = pick;
-    assign ram_rd_op = pick_op;
+    // Read the staged operation again in every cycle without a pick. The register file
+    // macro drives its output undefined in a cycle after no read, and the stage and the
+    // response use the payload for as long as the stage waits.
+    assign ram_rd_en = pick || stage_valid_reg;
+    assign ram_rd_op = pick ? pick_op : stage_op_reg;
 
     // Read directories from a registered candidate, which keeps the lock compare, the
     // pick and the address add out of one cycle. A candidate that cannot go is dropped.

@@ -252,6 +252,19 @@ module rnv_ftl_map_checker (
     a_no_aw_after_fatal: assert property (@(posedge clk) disable iff (rst)
         $past(map_fatal) && !$past(m_map_awvalid) |-> !m_map_awvalid);
 
+    // Addresses, strobes, answers and count changes are never undefined when offered
+    a_ar_known: assert property (@(posedge clk) disable iff (rst) m_map_arvalid |->
+        !$isunknown({m_map_arid, m_map_araddr, m_map_arlen}));
+    a_aw_known: assert property (@(posedge clk) disable iff (rst) m_map_awvalid |->
+        !$isunknown({m_map_awid, m_map_awaddr, m_map_awlen}));
+    a_w_known: assert property (@(posedge clk) disable iff (rst) m_map_wvalid |->
+        !$isunknown({m_map_wstrb, m_map_wlast}));
+    a_rsp_known: assert property (@(posedge clk) disable iff (rst) hm_rsp_valid || gm_rsp_valid || am_rsp_valid |->
+        !$isunknown({hm_rsp_id, gm_rsp_ok}) && (map_fatal || !$isunknown(hm_rsp_old)));
+    a_vpc_known: assert property (@(posedge clk) disable iff (rst) vpc_valid |->
+        !$isunknown({vpc_inc, vpc_dec}) && !(vpc_inc && $isunknown(vpc_inc_sb))
+        && !(vpc_dec && $isunknown(vpc_dec_sb)));
+
     // Busy reports only a held segment lock's operations
     a_busy_locked0: assert property (@(posedge clk) disable iff (rst) slock_busy[0] |-> $past(slock_valid[0]));
     a_busy_locked1: assert property (@(posedge clk) disable iff (rst) slock_busy[1] |-> $past(slock_valid[1]));
