@@ -898,6 +898,9 @@ two locks never name one segment. Under a load lock the map cache reads the
 directory entry again and drops the miss when the segment is already cached, so a
 segment is loaded once however many operations missed on it. All directory and frame-table writes are made by the map cache under
 its lock, through ``mcm``, so the map engine's directory reads never race them.
+A directory write names the entry's own 4-byte offset and goes out with strobe
+0x0F or 0xF0, so the other entry of the word is neither read nor rewritten. A
+frame-table write is a whole word with strobe 0xFF.
 The map cache takes its slot, and for a dirty frame its map-stream PPN, before it
 locks a segment. If a frame that was clean when chosen is dirty once locked, the
 map cache drops the lock, takes a PPN and starts again.
@@ -940,9 +943,9 @@ signal             width  from    meaning
 ``seq_take``       1      mcache  pulse: take map_seq for a map unit
 ``mcm_req_valid``  1      mcache  handshake: map memory work for the cache
 ``mcm_req_ready``  1      map     handshake
-``mcm_req_cmd``    3      mcache  read word, write word, frame to slot, slot to frame, fill frame
-``mcm_req_addr``   64     mcache  word address, or frame base for a move
-``mcm_req_data``   64     mcache  word written, or fill value
+``mcm_req_cmd``    3      mcache  read word, write word or entry, frame to slot, slot to frame, fill frame
+``mcm_req_addr``   64     mcache  region (bits 63:62) and byte offset of the word or entry, or of the frame of a move
+``mcm_req_data``   64     mcache  frame-table word, directory entry in both halves, or fill value
 ``mcm_req_slot``   5      mcache  slot of a move
 ``mcm_rsp_valid``  1      map     pulse, in request order
 ``mcm_rsp_data``   64     map     word read

@@ -115,7 +115,7 @@ module rnv_ftl_map (
     output wire                                mcm_req_ready,
     input  wire [       `RNV_FTL_MCM_W-1:0]    mcm_req_cmd,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Map cache addresses carry a region and an 8-byte aligned offset of at most 16 MiB.
+    // Map cache addresses carry a region and a 4-byte aligned offset of at most 16 MiB.
     input  wire [  `RNV_FTL_MAP_ADDR_W-1:0]    mcm_req_addr,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [  `RNV_FTL_MAP_DATA_W-1:0]    mcm_req_data,

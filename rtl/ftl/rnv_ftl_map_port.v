@@ -78,7 +78,7 @@ module rnv_ftl_map_port (
     output wire                                mcm_req_ready,
     input  wire [       `RNV_FTL_MCM_W-1:0]    mcm_req_cmd,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Map cache addresses carry a region and an 8-byte aligned offset of at most 16 MiB.
+    // Map cache addresses carry a region and a 4-byte aligned offset of at most 16 MiB.
     input  wire [  `RNV_FTL_MAP_ADDR_W-1:0]    mcm_req_addr,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [  `RNV_FTL_MAP_DATA_W-1:0]    mcm_req_data,
@@ -239,6 +239,10 @@ module rnv_ftl_map_port (
     wire [PAGE_W-1:0] mcm_page   = {held_high, mcm_low_reg};
     wire [`RNV_FTL_MAP_ADDR_W-1:0] mcm_addr = {mcm_page, mcm_req_addr[11:3], 3'd0};
 
+    // Write a directory entry into its own four bytes, a frame-table entry whole
+    wire [`RNV_FTL_MAP_STRB_W-1:0] mcm_strb = (held_region_reg != REGION_DIR) ? 8'hFF
+                                            : (mcm_req_addr[2] ? 8'hF0 : 8'h0F);
+
     // Load the AR channel
     always @(posedge clk) begin
         if (rst) begin
@@ -320,7 +324,7 @@ module rnv_ftl_map_port (
             if (mcm_wr_go) begin
                 aw_addr_reg <= mcm_addr;
                 w_data_reg  <= mcm_req_data;
-                w_strb_reg  <= {`RNV_FTL_MAP_STRB_W{1'b1}};
+                w_strb_reg  <= mcm_strb;
             end else begin
                 aw_addr_reg <= entry_addr;
                 w_data_reg  <= {write_word, write_word};

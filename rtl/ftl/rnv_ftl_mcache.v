@@ -139,7 +139,6 @@ module rnv_ftl_mcache (
     localparam [ST_W-1:0] ST_DIRTY      = 6'd10;
     localparam [ST_W-1:0] ST_DIRTY_RD   = 6'd11;
     localparam [ST_W-1:0] ST_DIRTY_GOT  = 6'd12;
-    localparam [ST_W-1:0] ST_RMW_WR     = 6'd13;
     localparam [ST_W-1:0] ST_MISS_DIR   = 6'd14;
     localparam [ST_W-1:0] ST_DROP_END   = 6'd15;
     localparam [ST_W-1:0] ST_VICTIM     = 6'd16;
@@ -184,10 +183,7 @@ module rnv_ftl_mcache (
     // Control
     reg [ST_W-1:0]   state_reg;
     reg [ST_W-1:0]   ret_reg;
-    reg [ST_W-1:0]   rmw_ret_reg;
     reg [1:0]        job_reg;
-    reg [1:0]        rmw_set_reg;
-    reg              rmw_fseg_reg;
 
     // Job values
     reg [SEG_W-1:0]   seg_reg;
@@ -308,14 +304,6 @@ module rnv_ftl_mcache (
     wire [ENTRY_W-1:0] frame_entry = {`RNV_FTL_DIR_FRAME, {(ENTRY_W - 2 - FRAME_W) {1'b0}}, frame_reg};
     wire               clean_ppn  = (clean_reg[`RNV_FTL_ENTRY_KIND] == `RNV_FTL_ENTRY_PPN);
 
-    // Value a directory write sets, and the word it lands in
-    wire [ENTRY_W-1:0] rmw_value  = (rmw_set_reg == SET_CLEAN) ? clean_reg
-                                  : ((rmw_set_reg == SET_NEW) ? new_entry
-                                  : ((rmw_set_reg == SET_FRAME) ? frame_entry : `RNV_FTL_SEG_LOST));
-    wire               rmw_odd    = rmw_fseg_reg ? fseg_reg[0] : seg_reg[0];
-    wire [DATA_W-1:0]  rmw_word   = rmw_odd ? {rmw_value, mcm_data_reg[ENTRY_W-1:0]}
-                                               : {mcm_data_reg[DATA_W-1:ENTRY_W], rmw_value};
-
     // Flushes and the map units they cover
     wire             mfl_busy;
     wire [CNT_W-1:0] pos_held;
@@ -388,16 +376,25 @@ module rnv_ftl_mcache (
         end
     endtask
 
-    task start_rmw;
+    function [ENTRY_W-1:0] dir_value;
+        input [1:0] set;
+        begin
+            dir_value = (set == SET_CLEAN) ? clean_reg
+                      : ((set == SET_NEW) ? new_entry
+                      : ((set == SET_FRAME) ? frame_entry : `RNV_FTL_SEG_LOST));
+        end
+    endfunction
+
+    // Write one directory entry at its own byte offset, in both halves of the word. The
+    // map port turns bit 2 of the offset into the 4-byte strobe, so the neighbouring
+    // entry is never read or rewritten.
+    task write_dir;
         input             fseg;
         input [1:0]       set;
         input [ST_W-1:0]  ret;
         begin
-            rmw_fseg_reg <= fseg;
-            rmw_set_reg  <= set;
-            rmw_ret_reg  <= ret;
-            issue_mcm(`RNV_FTL_MCM_READ, REGION_DIR, {4'd0, (fseg ? fseg_reg[SEG_W-1:1] : seg_reg[SEG_W-1:1]), 3'd0},
-                      ST_RMW_WR);
+            mcm_data_reg <= {2{dir_value(set)}};
+            issue_mcm(`RNV_FTL_MCM_WRITE, REGION_DIR, {4'd0, (fseg ? fseg_reg : seg_reg), 2'd0}, ret);
         end
     endtask
 
@@ -575,13 +572,6 @@ module rnv_ftl_mcache (
                     dirty_now_reg <= dirty_bit;
                     state_reg     <= ret_reg;
                 end
-                ST_RMW_WR: begin
-                    mcm_data_reg  <= rmw_word;
-                    mcm_valid_reg <= 1'b1;
-                    mcm_cmd_reg   <= `RNV_FTL_MCM_WRITE;
-                    ret_reg       <= rmw_ret_reg;
-                    state_reg     <= ST_MCM;
-                end
 
                 // Drop a miss on a cached segment, else take the FIFO-next frame
                 ST_MISS_DIR: begin
@@ -639,7 +629,7 @@ module rnv_ftl_mcache (
                         lock_valid_reg[1] <= 1'b0;
                         state_reg         <= ST_F_NEXT;
                     end else begin
-                        start_rmw(1'b1, SET_CLEAN, ST_WB_DONE);
+                        write_dir(1'b1, SET_CLEAN, ST_WB_DONE);
                     end
                 end
                 ST_WB_COPIED: begin
@@ -658,7 +648,7 @@ module rnv_ftl_mcache (
                         mcm_data_reg <= {new_entry, {(ENTRY_W - SEG_W) {1'b0}}, fseg_reg};
                         issue_mcm(`RNV_FTL_MCM_WRITE, REGION_FTAB, ftab_offset, ST_WB_DONE);
                     end else begin
-                        start_rmw(1'b1, SET_NEW, ST_WB_DONE);
+                        write_dir(1'b1, SET_NEW, ST_WB_DONE);
                     end
                 end
                 ST_WB_DONE: begin
@@ -711,7 +701,7 @@ module rnv_ftl_mcache (
                     issue_mcm(`RNV_FTL_MCM_WRITE, REGION_FTAB, ftab_offset, ST_LOAD_DIR);
                 end
                 ST_LOAD_DIR: begin
-                    start_rmw(1'b0, SET_FRAME, ST_LOAD_END);
+                    write_dir(1'b0, SET_FRAME, ST_LOAD_END);
                 end
                 ST_LOAD_END: begin
                     lock_valid_reg[0] <= 1'b0;
@@ -767,7 +757,7 @@ module rnv_ftl_mcache (
                         mcm_data_reg <= {new_entry, {(ENTRY_W - SEG_W) {1'b0}}, seg_reg};
                         issue_mcm(`RNV_FTL_MCM_WRITE, REGION_FTAB, ftab_offset, ST_G_END);
                     end else begin
-                        start_rmw(1'b0, SET_NEW, ST_G_END);
+                        write_dir(1'b0, SET_NEW, ST_G_END);
                     end
                 end
                 ST_G_LOST: begin
@@ -779,7 +769,7 @@ module rnv_ftl_mcache (
                         ret_reg       <= ST_G_LOST3;
                         state_reg     <= ST_DIRTY;
                     end else begin
-                        start_rmw(1'b0, SET_LOST, ST_G_LOST4);
+                        write_dir(1'b0, SET_LOST, ST_G_LOST4);
                     end
                 end
                 ST_G_LOST3: begin
@@ -806,7 +796,7 @@ module rnv_ftl_mcache (
                 ST_R_DIR: begin
                     done_ok_reg <= 1'b0;
                     if (rsp_half == ppn_entry) begin
-                        start_rmw(1'b0, SET_NEW, ST_R_OK);
+                        write_dir(1'b0, SET_NEW, ST_R_OK);
                     end else if (rsp_half[`RNV_FTL_DIR_KIND] == `RNV_FTL_DIR_FRAME) begin
                         frame_reg <= rsp_half[FRAME_W-1:0];
                         issue_mcm(`RNV_FTL_MCM_READ, REGION_FTAB,

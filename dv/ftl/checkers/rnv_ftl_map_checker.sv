@@ -137,7 +137,12 @@ module rnv_ftl_map_checker (
     input wire                            btag_out_valid,
     input wire [                     4:0] used_hm,
     input wire [                     4:0] used_gm,
-    input wire [                     4:0] used_am
+    input wire [                     4:0] used_am,
+    input wire                            entry_write_go,
+    input wire                            mcm_write_go,
+    input wire                            burst_w_go,
+    input wire [`RNV_FTL_FRAME_W-1:0]     stage_frame,
+    input wire [`RNV_FTL_SEG_ENTRIES_W-1:0] stage_index
 );
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -252,6 +257,38 @@ module rnv_ftl_map_checker (
     a_no_aw_after_fatal: assert property (@(posedge clk) disable iff (rst)
         $past(map_fatal) && !$past(m_map_awvalid) |-> !m_map_awvalid);
 
+    // Byte address of the entry a single-beat write names, from its AW address and strobe
+    localparam [1:0] REGION_DIR  = 2'd0;
+    localparam [1:0] REGION_FTAB = 2'd1;
+
+    wire [1:0]  mcm_region = mcm_req_addr[63:62];
+    wire [63:0] dir_entry  = {cfg_dir_base, 12'd0} + {40'd0, mcm_req_addr[23:0]};
+    wire [63:0] ftab_entry = {cfg_ftab_base, 12'd0} + {40'd0, mcm_req_addr[23:0]};
+    wire [63:0] map_entry  = {cfg_frame_base, 12'd0} + {{(52 - `RNV_FTL_FRAME_W) {1'b0}}, stage_frame, 12'd0}
+                             + {52'd0, stage_index, 2'd0};
+    wire [63:0] w_entry    = m_map_awaddr + ((m_map_wstrb == 8'hF0) ? 64'd4 : 64'd0);
+    wire [31:0] w_low      = m_map_wdata[31:0];
+    wire [31:0] w_high     = m_map_wdata[63:32];
+
+    // A directory or map entry goes in its own four bytes, a frame-table entry whole
+    a_dir_strobe: assert property (@(posedge clk) disable iff (rst)
+        mcm_write_go && (mcm_region == REGION_DIR) |=>
+        m_map_awvalid && m_map_wvalid && (m_map_awid == `RNV_FTL_MAP_ID_ENTRY) && (m_map_awlen == 8'd0)
+        && ((m_map_wstrb == 8'h0F) || (m_map_wstrb == 8'hF0)) && (w_entry == $past(dir_entry))
+        && (((m_map_wstrb == 8'hF0) ? w_high : w_low) == $past(mcm_req_data[31:0])));
+    a_ftab_strobe: assert property (@(posedge clk) disable iff (rst)
+        mcm_write_go && (mcm_region == REGION_FTAB) |=>
+        m_map_awvalid && m_map_wvalid && (m_map_awid == `RNV_FTL_MAP_ID_ENTRY) && (m_map_awlen == 8'd0)
+        && (m_map_wstrb == 8'hFF) && (m_map_awaddr == $past(ftab_entry)) && (m_map_wdata == $past(mcm_req_data)));
+    a_mcm_write_region: assert property (@(posedge clk) disable iff (rst) mcm_write_go |->
+        (mcm_region == REGION_DIR) || (mcm_region == REGION_FTAB));
+    a_entry_strobe: assert property (@(posedge clk) disable iff (rst) entry_write_go |=>
+        m_map_awvalid && m_map_wvalid && (m_map_awid == `RNV_FTL_MAP_ID_ENTRY) && (m_map_awlen == 8'd0)
+        && ((m_map_wstrb == 8'h0F) || (m_map_wstrb == 8'hF0)) && (w_entry == $past(map_entry))
+        && (w_low == w_high));
+    a_burst_strobe: assert property (@(posedge clk) disable iff (rst) burst_w_go |=>
+        m_map_wvalid && (m_map_wstrb == 8'hFF));
+
     // Addresses, strobes, answers and count changes are never undefined when offered
     a_ar_known: assert property (@(posedge clk) disable iff (rst) m_map_arvalid |->
         !$isunknown({m_map_arid, m_map_araddr, m_map_arlen}));
@@ -285,5 +322,10 @@ bind rnv_ftl_map rnv_ftl_map_checker u_checker (
     .btag_out_valid (u_port.btag_out_valid),
     .used_hm        (used_hm_reg),
     .used_gm        (used_gm_reg),
-    .used_am        (used_am_reg)
+    .used_am        (used_am_reg),
+    .entry_write_go (write_take),
+    .mcm_write_go   (u_port.mcm_wr_go && !map_fatal),
+    .burst_w_go     (u_port.bulk_w_take),
+    .stage_frame    (stage_frame),
+    .stage_index    (stage_index)
 );

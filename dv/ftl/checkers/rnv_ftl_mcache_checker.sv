@@ -181,6 +181,21 @@ module rnv_ftl_mcache_checker (
     a_fall_rsp: assert property (@(posedge clk) disable iff (rst) fall_done_valid |-> fall_due > 0);
     a_mcm_one: assert property (@(posedge clk) disable iff (rst) mcm_due <= 1);
 
+    // Whole words for reads and frame-table writes, and for a directory write the entry
+    // of a locked segment, repeated in both halves for the map port's strobe
+    wire [1:0] mcm_region = mcm_req_addr[63:62];
+    wire       mcm_rd     = mcm_req_valid && (mcm_req_cmd == `RNV_FTL_MCM_READ);
+    wire       mcm_wr     = mcm_req_valid && (mcm_req_cmd == `RNV_FTL_MCM_WRITE);
+    wire [`RNV_FTL_SEG_W-1:0] dir_seg = mcm_req_addr[2+:`RNV_FTL_SEG_W];
+
+    a_read_word: assert property (@(posedge clk) disable iff (rst) mcm_rd |-> (mcm_req_addr[2:0] == 3'd0));
+    a_write_region: assert property (@(posedge clk) disable iff (rst) mcm_wr |-> (mcm_region == 2'd0) ||
+        ((mcm_region == 2'd1) && (mcm_req_addr[2:0] == 3'd0)));
+    a_dir_entry: assert property (@(posedge clk) disable iff (rst) mcm_wr && (mcm_region == 2'd0) |->
+        (mcm_req_addr[1:0] == 2'd0) && (mcm_req_addr[61:2+`RNV_FTL_SEG_W] == '0)
+        && ((slock_valid[0] && (dir_seg == seg0)) || (slock_valid[1] && (dir_seg == seg1)))
+        && (mcm_req_data[63:32] == mcm_req_data[31:0]));
+
     // A map-stream position takes its sequence number in the same cycle
     a_seq_with_pos: assert property (@(posedge clk) disable iff (rst) seq_take == (mp_pos_valid && !mp_pos_pad));
 

@@ -1758,13 +1758,14 @@ module tb_map;
     end
 
     // Miss on every segment after a flush-all, with no map-stream page left open.
-    // Sweep twice, because FIFO replacement over four frames then misses on all six.
+    // Sweep three times, because with four frames in FIFO order two sweeps over six
+    // segments can miss only five times, depending on the frames held at the start.
     task automatic clean_miss_phase();
         int flushes = mc_flushes;
         int grants = mc_grants;
         int reads = mc_reads;
         $display("tb_map: misses with every map-stream page programmed");
-        for (int pass = 0; pass < 2; pass++) begin
+        for (int pass = 0; pass < 3; pass++) begin
             for (int sg = 0; sg < NSEG; sg++) begin
                 send(0, LOOKUP, {10'(sg), 10'd0}, 0, 0);
                 wait_quiet();
