@@ -177,14 +177,21 @@ row                                what it does
                                    unit in superblock 1, with 8 free superblocks at GC's start mark.
                                    Both must be erased and freed with one erase each, GC_ACTIVE must
                                    clear, and the data must read back.
-``ftl_first_unit_macros_s1``       ``ftl_first_unit_s1`` built on the memory macro models.
-``ftl_first_write_macros_s1``      ``ftl_first_write_s1`` built on the memory macro models.
-``ftl_loaded_gc_macros_s1``        ``ftl_loaded_gc_s1`` built on the memory macro models.
 ``ftl_flush_gc_s1``, ``_s2``       Random Reads, Writes and Flushes over a 64-unit drive with 14
                                    superblocks and GC marks 5, 7, 4 and 3. Each Flush is followed by
                                    Writes to the LPNs of the full superblock holding the fewest, so
                                    that they overtake data the Flush covers while GC erases it.
+``ftl_*_macros_s1``                The test of the row of the same name without ``_macros``, built on
+                                   the simulation models of the SRAM macros (``dv/ftl/tb_macros.f``).
+                                   The models drive their read data undefined in every cycle that
+                                   follows no read, so these rows fail where a unit uses read data
+                                   later than the cycle after its read.
 =================================  ===================================================================
+
+The unit-test list has macro rows too: ``ftl_map_macros_s1`` and
+``ftl_map_mcache_macros_s1`` for the map path, and ``ftl_blk_macros_s1``, the only
+row that reaches banks 1 to 3 of the superblock table, because no top-level test
+has more than 256 superblocks.
 
 Budgets
 -------
