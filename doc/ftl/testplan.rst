@@ -66,9 +66,13 @@ map memory        Sparse 64-bit memory behind an AXI4 slave with random ready, r
                   random seeds it may also pass earlier writes of its own ID that have
                   no B yet, which the specification allows. It checks INCR bursts of
                   8-byte beats, aligned addresses, no 4 KiB crossing, single beats on
-                  ID 0 with a 4- or 8-byte strobe, 64-beat bursts on 512-byte
-                  boundaries on ID 1, WLAST, and that AR, AW and W are held until
-                  taken.
+                  ID 0, 64-beat bursts on 512-byte boundaries on ID 1, WLAST, and that
+                  AR, AW and W are held until taken. It follows the layout registers
+                  that firmware writes and checks that every ID 0 access falls in the
+                  directory, the frame table or the frames and every ID 1 burst in the
+                  frames or a raw buffer, that a directory or map entry write has
+                  strobe 0x0F or 0xF0 and a frame-table write strobe 0xFF, and that no
+                  directory write passes the last segment.
 NAND back end     Dies that run their operations in the order accepted, each after a
                   random array time (zero for the budgets). It stores every programmed
                   unit's data and 96-bit metadata and the erased or programmed state of
@@ -107,7 +111,9 @@ assertions run throughout and a failed assertion fails the row.
 
 Durability is checked at each done: a FUA Write, and every Write finished before
 a Flush was accepted, must have a programmed copy of every unit holding its data
-or a later Write's.
+or a later Write's. At every good Flush done the check covers every LPN written
+before the Flush was accepted, including those an earlier Flush already covered.
+A copy whose block has an erase in flight counts as lost.
 
 Audits
 ------
@@ -205,7 +211,30 @@ row                                what it does
                                    PAUSE, which must be taken and dropped, and one with 16 KiB Writes
                                    mid-packet, after which CNT_HOST_WRITE may have risen by at most
                                    the dropped units. Writes and Reads afterwards, with an audit.
+``ftl_first_unit_s1``              The first command after bring-up of a 128-unit drive with 4 frames
+                                   is a 4 KiB Read of LPN 0, whose segment is NEVER_WRITTEN. It must
+                                   return zeros with status 0. A Write of the unit and a Read back
+                                   follow.
+``ftl_first_write_s1``             The same drive with a 4 KiB Write of LPN 0 as the first command.
+``ftl_loaded_gc_s1``               A drive loaded with 16 valid units in superblock 0 and the map
+                                   unit in superblock 1, with 8 free superblocks at GC's start mark.
+                                   Both must be erased and freed with one erase each, GC_ACTIVE must
+                                   clear, and the data must read back.
+``ftl_flush_gc_s1``, ``_s2``       Random Reads, Writes and Flushes over a 64-unit drive with 14
+                                   superblocks and GC marks 5, 7, 4 and 3. Each Flush is followed by
+                                   Writes to the LPNs of the full superblock holding the fewest, so
+                                   that they overtake data the Flush covers while GC erases it.
+``ftl_*_macros_s1``                The test of the row of the same name without ``_macros``, built on
+                                   the simulation models of the SRAM macros (``dv/ftl/tb_macros.f``).
+                                   The models drive their read data undefined in every cycle that
+                                   follows no read, so these rows fail where a unit uses read data
+                                   later than the cycle after its read.
 =================================  ===================================================================
+
+The unit-test list has macro rows too: ``ftl_map_macros_s1`` and
+``ftl_map_mcache_macros_s1`` for the map path, and ``ftl_blk_macros_s1``, the only
+row that reaches banks 1 to 3 of the superblock table, because no top-level test
+has more than 256 superblocks.
 
 Budgets
 -------
