@@ -13,7 +13,11 @@ watchdog (``+MAX_CYCLES``, 2,000,000 cycles by default and 8,000,000 for
 The regression rows are in the top-level test list beside the unit-test list. A
 row with the word ``random-init`` starts the design from a random initial state
 instead of unknown values (``four_slot``, ``random_rw`` and ``reset_stress`` have
-such rows).
+such rows). A row whose name ends in ``_macros_s1`` builds the design on the
+simulation models of the SRAM macros (``dv/tb/tb_macros.f``) instead of the
+behavioural wrappers. The models drive their read data undefined in every cycle
+that follows no read, so these rows fail where a unit uses read data later than
+the cycle after its read. Together they use every macro of the block.
 
 Testbench
 ---------

@@ -61,9 +61,11 @@ def bench_key(row):
 
 
 def bench_dir(build, key):
+    # Name the folder by the file list too, since one top is built from several lists
     filelist, top = key
     stem = os.path.basename(os.path.dirname(filelist)) or "tb"
-    return os.path.join(build, "bench", f"{stem}_{top}")
+    name = os.path.splitext(os.path.basename(filelist))[0]
+    return os.path.join(build, "bench", f"{stem}_{name}_{top}")
 
 
 # Build and run
