@@ -102,5 +102,19 @@ Test weaknesses
 * Filler is produced only when bus mastering is disabled before a controller
   reset (``review_bme_then_reset``); in the other reset tests every chunk's reads
   were issued before the reset began.
+* The MSI-X monitor fails any message for a vector after the response of the write
+  that masks it, and any message more than two cycles after the function mask or
+  enable changes, which is stricter than the specification (one message already
+  chosen may still follow). No test has yet held the write channel across such a
+  change.
+* ``shutdown_writes`` expects CSTS.SHST to read 01 at its first read after the
+  CC.SHN write, and allows an I/O fetch read up to 8 cycles after that write's
+  response. The specification lets SHST read 00 while an I/O fetch read is still
+  to start. The test passes because no fetch is pending when it writes CC.
+  ``shutdown_fetch_stop`` checks the rule itself.
+* ``disable_fetch_stop`` fails only on a fetch, transfer or media command that
+  starts after firmware sees the controller reset. It does not yet check the
+  specification's tighter point (nothing new after the cycle in which
+  ``media_abort_req`` rises).
 * Several unit testbenches were written by their unit's designer; the top-level
   testbench and reference model were written from the specification alone.

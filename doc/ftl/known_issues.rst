@@ -90,5 +90,29 @@ Weaknesses
   set a reserve of 3 (5 for the small cache). These are firmware settings, not
   targets, and must be checked against a formula once the specification has one.
 * Every dirty map write-back is programmed as a page of its own with three pads.
+* A Flush or FUA Write that finds the flush queue full waits on the media command
+  port, which takes commands in order, so Reads and Writes offered behind it wait
+  too until one of the eight in flight is done.
+* The collector's flush before an erase now programs the host stream as well, and
+  the map updates of that flush draw on the map stream's share of the reserve like
+  the collector's own. In ``ftl_steady_s1`` this raised write amplification from
+  2.44 to 2.54 and pads from 0.24 to 0.28 per host unit.
+* Several units rely on a read and a write of one register-file address in the
+  same cycle returning the old word (the map cache's dirty bits and the command
+  front end's PPN memories). Both the wrapper and the macro models do so, but the
+  macro's own behaviour for that collision has not been checked.
+* No top-level test has more than 256 superblocks, so banks 1 to 3 of the
+  superblock table run only in its unit testbench (``ftl_blk_s1`` and
+  ``ftl_blk_macros_s1``).
+* ``ftl_flush_gc_s1`` and ``_s2`` catch a Flush whose data GC erased only on some
+  seeds (seeds 3 and 4 did not), and the random rows rarely let a Write overtake a
+  Flush. The Flush durability audit assumes no reset in mid-traffic.
+* The map memory model accepts a raw-operation buffer at any GCOP_ADDR written
+  since reset, which is looser than the layout.
+* The testbench's command checks compute SLBA + NLB in 64 bits, so for a range past
+  2^64 - 1 they would predict success where the specification says LBA Out of Range.
+  No test sends such a range.
+* The specification does not define FTL_STATUS.GC_ACTIVE. ``ftl_loaded_gc_s1``
+  takes it to mean that a victim is being collected, as the unit plan says.
 * Several unit testbenches were written by their unit's designer; the top-level
   testbench and reference model were written from the specification alone.
