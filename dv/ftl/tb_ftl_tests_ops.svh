@@ -304,7 +304,10 @@
       end
 
       // Stop at the first command with no done, so the run does not sit out the final wait
-      foreach (batch[i]) wait_cmd(batch[i], 200000);
+      foreach (batch[i]) begin
+        wait_cmd(batch[i], 200000);
+        if (batch[i].state != 3) break;
+      end
       if (n_fail > 0) begin
         dump_state();
         report();
