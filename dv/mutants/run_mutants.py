@@ -1,15 +1,19 @@
 #!/usr/bin/env python3
 """Mutant runner
 
-Applies each row of the mutant table to a copy of the RTL and runs the row's
-test against it. A row is killed when its test fails, its cycle watchdog
-included. A build error or a wall-clock time-out is not a kill.
+Runs every test that a row of the mutant table names on an unmutated copy of the
+RTL first, then applies each row to a copy of its own and runs the row's test
+against it. A row is killed when its test fails, its cycle watchdog included. A
+build error or a wall-clock time-out is not a kill, and no row is scored against
+a test that fails unmutated. Rows listed in the left-out file are not run and
+count as not met.
 """
 
 import argparse
 import concurrent.futures
 import csv
 import os
+import re
 import shlex
 import shutil
 import subprocess
@@ -35,13 +39,15 @@ def read_list(path):
     return names
 
 
-def make_copy(root, work, row):
+def make_copy(root, work, row=None):
     if os.path.exists(work):
         shutil.rmtree(work)
     os.makedirs(work)
     shutil.copytree(os.path.join(root, "rtl"), os.path.join(work, "rtl"))
     for name in ("dv", "syn"):
         os.symlink(os.path.join(root, name), os.path.join(work, name))
+    if row is None:
+        return ""
     path = os.path.join(work, row["file"])
     with open(path) as handle:
         lines = handle.readlines()
@@ -56,6 +62,20 @@ def make_copy(root, work, row):
     with open(path, "w") as handle:
         handle.writelines(lines)
     return ""
+
+
+def build_and_run(work, test, build_template, template, timeout):
+    """Build one test in a copy and run it; returns (ok, reason, seconds)"""
+    built = subprocess.run(shlex.split(build_template.format(**test)), stdout=subprocess.PIPE,
+                           stderr=subprocess.STDOUT, text=True, errors="replace", cwd=work)
+    if built.returncode != 0:
+        last = built.stdout.strip().splitlines()[-1:] or [""]
+        return None, "does not build: " + last[0], 0.0
+    result = run_tests.run_row(test, template, os.path.join(work, "log"), timeout, cwd=work)
+    _, ok, reason, _, _, seconds, _ = result
+    if not ok and reason == "exit code -1":
+        return None, "wall-clock time-out", seconds
+    return ok, reason, seconds
 
 
 def prove_equivalent(root, work, row):
@@ -80,11 +100,12 @@ def prove_equivalent(root, work, row):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/mutants.csv")
-    parser.add_argument("--enabled", default="dv/mutants/enabled_units.txt")
+    parser.add_argument("--left-out", default="dv/mutants/left_out.txt")
     parser.add_argument("--waivers", default="dv/mutants/waivers.txt")
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--only", default="", help="run only the rows whose id matches this pattern")
     args = parser.parse_args()
 
     template = os.environ.get("SIM_TEMPLATE", "")
@@ -93,55 +114,84 @@ def main():
         sys.exit("run_mutants: SIM_TEMPLATE or SIM_BUILD_TEMPLATE is not set, so no mutant can run")
     root = os.getcwd()
     tests = {row["name"]: row for row in run_tests.read_rows(TEST_LISTS)}
-    enabled = read_list(args.enabled)
     waived = read_list(args.waivers)
     if len(waived) > 2:
         sys.exit("run_mutants: at most two survivors may be waived")
     with open(args.table) as handle:
-        rows = [row for row in csv.DictReader(handle) if row["unit"] in enabled]
+        table = list(csv.DictReader(handle))
+    ids = {row["id"] for row in table}
+
+    # Check the rows left out: each must be a row of the table and give its reason
+    left_out = read_list(args.left_out)
+    for name, reason in left_out.items():
+        if name not in ids:
+            sys.exit(f"run_mutants: {args.left_out} names {name}, which is not a row of the table")
+        if not reason:
+            sys.exit(f"run_mutants: {args.left_out} gives no reason for {name}")
+
+    selected = [row for row in table if re.search(args.only, row["id"])]
+    skipped = [row for row in selected if row["id"] in left_out]
+    rows = [row for row in selected if row["id"] not in left_out]
     if not rows:
-        sys.exit("run_mutants: no unit is enabled, so no mutant ran")
+        sys.exit("run_mutants: no row selected, so no mutant ran")
     unknown = sorted({row["test"] for row in rows if row["test"] not in tests})
     if unknown:
         sys.exit(f"run_mutants: no test list has {', '.join(unknown)}, so their mutants cannot run")
+    for row in skipped:
+        print(f"{row['id']}  {row['unit']:10s} {row['test']:24s} LEFT OUT   {left_out[row['id']]}", flush=True)
 
-    print(f"run_mutants: {len(rows)} mutants of units {', '.join(sorted(enabled))}", flush=True)
+    # Run each named test once on an unmutated copy
+    names = sorted({row["test"] for row in rows})
+    print(f"run_mutants: {len(names)} tests first run unmutated, {args.jobs} at a time", flush=True)
+
+    def run_unmutated(name):
+        work = os.path.abspath(os.path.join(args.build, "unmutated", name))
+        make_copy(root, work)
+        return name, build_and_run(work, dict(tests[name]), build_template, template, args.timeout)
+
+    baseline = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for name, (ok, reason, seconds) in pool.map(run_unmutated, names):
+            baseline[name] = (ok, reason)
+            state = "passes" if ok else "FAILS"
+            print(f"unmutated  {name:24s} {state:6s} {'' if ok else reason}  {seconds:5.1f} s", flush=True)
+
+    # Run the rows whose test passed unmutated
+    print(f"run_mutants: {len(rows)} mutants, {len(skipped)} left out", flush=True)
 
     def run_one(row):
+        ok, reason = baseline[row["test"]]
+        if not ok:
+            return row, "NO VERDICT", f"{row['test']} fails unmutated ({reason})", 0.0
         work = os.path.abspath(os.path.join(args.build, row["id"]))
         problem = make_copy(root, work, row)
         if problem:
             return row, "NO VERDICT", problem, 0.0
         test = dict(tests[row["test"]])
         test["name"] = row["id"] + "_" + test["name"]
-        built = subprocess.run(shlex.split(build_template.format(**test)), stdout=subprocess.PIPE,
-                               stderr=subprocess.STDOUT, text=True, errors="replace", cwd=work)
-        if built.returncode != 0:
-            last = built.stdout.strip().splitlines()[-1:] or [""]
-            return row, "NO VERDICT", "does not build: " + last[0], 0.0
-        result = run_tests.run_row(test, template, os.path.join(work, "log"), args.timeout, cwd=work)
-        _, ok, reason, _, _, seconds, _ = result
+        ok, reason, seconds = build_and_run(work, test, build_template, template, args.timeout)
+        if ok is None:
+            return row, "NO VERDICT", reason, seconds
         if ok:
             if prove_equivalent(root, work, row):
                 return row, "equivalent", "eqy proof passes", seconds
             return row, ("WAIVED" if row["id"] in waived else "SURVIVED"), reason, seconds
-        if reason == "exit code -1":
-            return row, "NO VERDICT", "wall-clock time-out", seconds
         return row, "killed", reason, seconds
 
-    killed = survived = broken = equivalent = 0
+    counts = {"killed": 0, "equivalent": 0, "WAIVED": 0, "SURVIVED": 0, "NO VERDICT": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, verdict, reason, seconds in pool.map(run_one, rows):
-            killed += verdict == "killed"
-            equivalent += verdict == "equivalent"
-            survived += verdict == "SURVIVED"
-            broken += verdict == "NO VERDICT"
-            print(f"{row['id']}  {row['unit']:9s} {row['test']:24s} {verdict:10s} {reason}  {seconds:5.1f} s",
+        futures = [pool.submit(run_one, row) for row in rows]
+        for future in concurrent.futures.as_completed(futures):
+            row, verdict, reason, seconds = future.result()
+            counts[verdict] += 1
+            print(f"{row['id']}  {row['unit']:10s} {row['test']:24s} {verdict:10s} {reason}  {seconds:5.1f} s",
                   flush=True)
 
-    print(f"run_mutants: {killed} killed, {equivalent} proved equivalent, {survived} survived, "
-          f"{broken} without a verdict")
-    return 0 if survived == 0 and broken == 0 else 1
+    not_met = counts["SURVIVED"] + counts["NO VERDICT"] + len(skipped)
+    print(f"run_mutants: {counts['killed']} killed, {counts['equivalent']} proved equivalent, "
+          f"{counts['WAIVED']} waived, {counts['SURVIVED']} survived, {counts['NO VERDICT']} without a verdict, "
+          f"{len(skipped)} left out; {not_met} of {len(selected)} not met")
+    return 0 if counts["SURVIVED"] == 0 and counts["NO VERDICT"] == 0 else 1
 
 
 if __name__ == "__main__":
