@@ -82,6 +82,7 @@
     longint unsigned page_ppn;
     longint unsigned data_ppn;
     int spare;
+    longint unsigned erases;
     cfg_lbads = 12;
     cfg_fw_superblocks = 2;
     preload_lpns = 64;
@@ -145,9 +146,11 @@
     ops_gcop(OPS_GCOP_RAW_READ, data_ppn, status);
     check(status[2:1] == OPS_RESULT_REFUSED, $sformatf("raw read of data superblock %0d while enabled ends with RESULT %0d",
                                                        ppn_sb(data_ppn), status[2:1]));
+    erases = stat_erases;
     ops_gcop(OPS_GCOP_RAW_ERASE, make_ppn(spare, 0, 0, 0), status);
     check(status[2:1] == OPS_RESULT_REFUSED, $sformatf("raw erase of free superblock %0d while enabled ends with RESULT %0d",
                                                        spare, status[2:1]));
+    check(stat_erases == erases, "a refused raw erase reached the flash");
     ops_gcop(OPS_GCOP_RAW_PROGRAM, make_ppn(spare, 0, 0, 0), status);
     check(status[2:1] == OPS_RESULT_REFUSED, $sformatf("raw program of free superblock %0d while enabled ends with RESULT %0d",
                                                        spare, status[2:1]));
