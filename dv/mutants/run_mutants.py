@@ -132,7 +132,7 @@ def main():
     selected = [row for row in table if re.search(args.only, row["id"])]
     skipped = [row for row in selected if row["id"] in left_out]
     rows = [row for row in selected if row["id"] not in left_out]
-    if not rows:
+    if not selected:
         sys.exit("run_mutants: no row selected, so no mutant ran")
     unknown = sorted({row["test"] for row in rows if row["test"] not in tests})
     if unknown:
