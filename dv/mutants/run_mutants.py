@@ -73,6 +73,8 @@ def build_and_run(work, test, build_template, template, timeout):
         return None, "does not build: " + last[0], 0.0
     result = run_tests.run_row(test, template, os.path.join(work, "log"), timeout, cwd=work)
     _, ok, reason, _, _, seconds, _ = result
+    # Drop the simulator's cache of this copy to keep the disk use of a full run small
+    shutil.rmtree(os.path.join(work, "log", test["name"], "cache"), ignore_errors=True)
     if not ok and reason == "exit code -1":
         return None, "wall-clock time-out", seconds
     return ok, reason, seconds
@@ -146,8 +148,11 @@ def main():
 
     def run_unmutated(name):
         work = os.path.abspath(os.path.join(args.build, "unmutated", name))
-        make_copy(root, work)
-        return name, build_and_run(work, dict(tests[name]), build_template, template, args.timeout)
+        try:
+            make_copy(root, work)
+            return name, build_and_run(work, dict(tests[name]), build_template, template, args.timeout)
+        except OSError as error:
+            return name, (None, f"runner error: {error}", 0.0)
 
     baseline = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -160,6 +165,12 @@ def main():
     print(f"run_mutants: {len(rows)} mutants, {len(skipped)} left out", flush=True)
 
     def run_one(row):
+        try:
+            return score_one(row)
+        except OSError as error:
+            return row, "NO VERDICT", f"runner error: {error}", 0.0
+
+    def score_one(row):
         ok, reason = baseline[row["test"]]
         if not ok:
             return row, "NO VERDICT", f"{row['test']} fails unmutated ({reason})", 0.0
