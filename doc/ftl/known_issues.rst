@@ -31,6 +31,12 @@ Missed targets
   total -35.9 ps (``make ftl-synth``). Every other endpoint meets the clock. The
   integrators saw the same logic measure between -42 and +59 ps from run to run.
 
+* Mutant gate: M77 survives ``ftl_random_s1`` and is left out of ``make
+  mutants`` (``dv/mutants/left_out.txt``), so not every FTL row is killed, proved
+  equivalent or waived. M77 changes the clear of the collector's zero-count flag
+  in ``C_IDLE``, which is loaded again before every state that reads it, and no
+  eqy proof of that has passed.
+
 Features not yet built
 ----------------------
 
@@ -44,18 +50,13 @@ Features not yet built
 * Range operations (unmap, mark-uncorrectable): the command front end refuses
   them, so a write of ROP_CMD leaves ROP_STATUS.BUSY set. The hold of host Writes
   into an active range is not built either.
-* Flush-all, raw operations and relocation are built in the registers, map cache
-  and collector but not tested at the top level. The rebuild audit from flash
-  metadata is not written.
+* Flush-all and relocation are built in the registers, map cache and collector
+  but not tested at the top level. Raw read, program and erase are tested
+  (``ftl_gcop_raw_s1``). The rebuild audit from flash metadata is not written.
 * Units of one Read in the same page each take their own flash read.
 * The map engine keeps no on-chip cache of directory entries.
 * The system test with Rottnest-NVMe is not written.
 * No formal proofs of the FTL and no line or branch coverage of its RTL.
-* The mutant rows of ``ftl_regs``, ``ftl_cmd`` and ``ftl_gc`` are not in CI: M49,
-  M50 and M51 survive ``ftl_lba4k_s1`` and need tests that start a raw operation,
-  fill the event log and hold eight Flush or FUA commands, and M77 (the reset value
-  of the collector's zero-count flag) survives ``ftl_random_s1``; it needs a test
-  or a proof that the value never reaches a port.
 * No top-level test drives a media abort, a map memory error or a reset in
   mid-traffic, so the abort handling of the command front end and host data is
   checked only by their own checkers and by reasoning.
