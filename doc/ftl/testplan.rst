@@ -162,6 +162,16 @@ row                                what it does
 ``ftl_random_s1`` to ``_s3``       Reads, Writes (one in twenty with FUA) and Flushes of 512 bytes to
                                    128 KiB over a small drive three quarters full, three rounds of
                                    250 commands, each followed by an audit.
+``ftl_gcop_raw_s1``                GCOP_STATUS after reset and bring-up, a raw program of a firmware
+                                   superblock page with three units and a pad, raw reads of it and a
+                                   raw erase, refusals of raw operations on other superblocks while
+                                   enabled, and a raw read and erase while disabled.
+``ftl_event_log_s1``               Twelve mapped units wiped from flash behind the FTL and read one at
+                                   a time: eight ERASED_READ events in order with OVERFLOW on the
+                                   first, then drained, refilled and drained again.
+``ftl_flush_queue_s1``             Twelve Flushes and four FUA Writes offered at once over an open
+                                   page with programs of 6,000 cycles, four rounds; at least eight
+                                   are in flight and every one completes.
 =================================  ===================================================================
 
 Budgets
@@ -201,6 +211,6 @@ Not yet covered
 ---------------
 
 Failure handling (program, erase and uncorrectable read failures, map memory
-errors, read-only), media abort, the firmware range and raw operations, the
-rebuild audit after a flush-all and the system test with Rottnest-NVMe have no
-rows yet.
+errors, read-only), media abort, the firmware range operations, relocate and
+release, the rebuild audit after a flush-all and the system test with
+Rottnest-NVMe have no rows yet.
