@@ -229,6 +229,16 @@ row                                what it does
                                    The models drive their read data undefined in every cycle that
                                    follows no read, so these rows fail where a unit uses read data
                                    later than the cycle after its read.
+``ftl_gcop_raw_s1``                GCOP_STATUS after reset and bring-up, a raw program of a firmware
+                                   superblock page with three units and a pad, raw reads of it and a
+                                   raw erase, refusals of raw operations on other superblocks while
+                                   enabled, and a raw read and erase while disabled.
+``ftl_event_log_s1``               Twelve mapped units wiped from flash behind the FTL and read one at
+                                   a time: eight ERASED_READ events in order with OVERFLOW on the
+                                   first, then drained, refilled and drained again.
+``ftl_flush_queue_s1``             Twelve Flushes and four FUA Writes offered at once over an open
+                                   page with programs of 6,000 cycles, four rounds; at least eight
+                                   are in flight and every one completes.
 =================================  ===================================================================
 
 The unit-test list has macro rows too: ``ftl_map_macros_s1`` and
@@ -273,6 +283,6 @@ Not yet covered
 ---------------
 
 Failure handling (program, erase and uncorrectable read failures, map memory
-errors, read-only), a media abort under GC or FUA work, the firmware range and
-raw operations, the rebuild audit after a flush-all and the system test with
+errors, read-only), a media abort under GC or FUA work, the firmware range
+operations, relocate and release, the rebuild audit after a flush-all and the system test with
 Rottnest-NVMe have no rows yet.
