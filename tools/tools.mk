@@ -4,6 +4,9 @@
 # Simulator: {filelist} {top} {seed} {plusargs} {build} are filled in by dv/run_tests.py
 SIM_TEMPLATE ?= poppy sim -f {filelist} --top {top} --seed {seed} --cache {build}/cache {plusargs}
 SIM_BUILD_TEMPLATE ?= poppy elab -f {filelist} --top {top}
+# Mutant runs end at the 100th error: a killed row has failed by then, and a fault that
+# fires an assertion every cycle would otherwise write gigabytes of log
+SIM_MUTANT_TEMPLATE ?= $(SIM_TEMPLATE) --stop-after-errors 100
 SIM_RANDOM_INIT ?= --two-state=random:{seed} --two-state-module rnv_top
 SIM_RANDOM_INIT_FTL ?= --two-state=random:{seed} --two-state-module rnv_ftl_top
 SIM_NETLIST_FLAGS ?= -nospecify
