@@ -87,7 +87,7 @@ coverage:
 	$(PYTHON) dv/coverage.py --build $(BUILD)/coverage --jobs $(JOBS)
 
 mutants:
-	SIM_TEMPLATE='$(SIM_TEMPLATE)' SIM_BUILD_TEMPLATE='$(SIM_BUILD_TEMPLATE)' $(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS)
+	SIM_TEMPLATE='$(SIM_MUTANT_TEMPLATE)' SIM_BUILD_TEMPLATE='$(SIM_BUILD_TEMPLATE)' $(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS)
 
 synth:
 	$(MAKE) -C syn synth
