@@ -19,18 +19,24 @@ Failing tests
 Missed targets
 --------------
 
-* Flip-flops outside SRAM macros: 13,113 against the budget of 12,000
+* Flip-flops outside SRAM macros: 13,109 against the budget of 12,000
   (``make ftl-synth``). The largest units are the flash scheduler (its 4-beat
   program data queue is about 1,056 of them), the command front end and host data.
   Cuts proposed by the designers and not made: one read-response register shared
   by the program-data and map paths of the buffer (about 256), each unit step's
   tag and chunk in a register file (about 416), and a shorter read path through
   the buffer's response registers (up to 768).
-* Setup slack after synthesis at 333 MHz: -21.3 ps on three endpoints of the
-  command front end's unit state update (from ``s1_hm_reg`` to ``state_reg``),
-  total -35.9 ps (``make ftl-synth``). Every other endpoint meets the clock. The
-  integrators saw the same logic measure between -42 and +59 ps from run to run.
-
+* Setup slack after synthesis at 333 MHz: -466.0 ps, total -3,929.9 ps
+  (``make ftl-synth``). Every failing endpoint is a register of the map engine
+  (``u_map.state_reg``, ``kind_reg``, ``ok_reg``) reached from ``rst``, whose input
+  delay counts from the longest slow-corner tree latency of Rottnest-NVMe's layout
+  (250 ps), because both blocks share one constraints file. On the worst path a
+  single INVx1 drives 40 loads with a 2.5 ns slew and takes 1.19 ns, so synthesis
+  left a wide net unbuffered that the layout's repair would buffer, but the FTL has
+  no layout to show it. Paths not from ``rst`` meet the clock. The figure moves by
+  hundreds of picoseconds with unrelated RTL changes, and the command front end's
+  unit pick (``s1_hm_reg`` to ``state_reg``) has failed by up to 143 ps in other
+  builds of nearly the same RTL.
 * Mutant gate: M77 survives ``ftl_random_s1`` and is left out of ``make
   mutants`` (``dv/mutants/left_out.txt``), so not every FTL row is killed, proved
   equivalent or waived. M77 changes the clear of the collector's zero-count flag
@@ -50,9 +56,10 @@ Features not yet built
 * Range operations (unmap, mark-uncorrectable): the command front end refuses
   them, so a write of ROP_CMD leaves ROP_STATUS.BUSY set. The hold of host Writes
   into an active range is not built either.
-* Flush-all and relocation are built in the registers, map cache and collector
-  but not tested at the top level. Raw read, program and erase are tested
-  (``ftl_gcop_raw_s1``). The rebuild audit from flash metadata is not written.
+* Relocate and release are built in the registers and collector but not tested
+  at the top level. Flush-all runs before every audit, and raw read, program and
+  erase are tested (``ftl_gcop_raw_s1``). The rebuild audit from flash metadata is
+  not written.
 * Units of one Read in the same page each take their own flash read.
 * The map engine keeps no on-chip cache of directory entries.
 * The system test with Rottnest-NVMe is not written.
@@ -94,10 +101,10 @@ Weaknesses
 * A Flush or FUA Write that finds the flush queue full waits on the media command
   port, which takes commands in order, so Reads and Writes offered behind it wait
   too until one of the eight in flight is done.
-* The collector's flush before an erase now programs the host stream as well, and
-  the map updates of that flush draw on the map stream's share of the reserve like
-  the collector's own. In ``ftl_steady_s1`` this raised write amplification from
-  2.44 to 2.54 and pads from 0.24 to 0.28 per host unit.
+* The collector's flush before an erase programs the host stream as well, so an
+  open host page is padded at every erase (``ftl_steady_s1``: 0.25 pad units per
+  host unit, write amplification 2.53). The map updates of that flush draw on the
+  map stream's share of the reserve like the collector's own.
 * Several units rely on a read and a write of one register-file address in the
   same cycle returning the old word (the map cache's dirty bits and the command
   front end's PPN memories). Both the wrapper and the macro models do so, but the

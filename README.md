@@ -103,6 +103,16 @@ Continuous integration calls it through `.ci/run`.
 The tools and their versions are listed in `tools/README.rst`; every command that
 names them is in `tools/`.
 
+## Since release 1.1
+
+A shutdown now reports CSTS.SHST 01 only once no I/O SQ fetch read can start,
+and logs its firmware event only once every fetched I/O entry has reached the
+tracker. Each port delay takes the clock-tree latency that is worst for its own
+check. The figures in Measured results are those of this RTL, from `make check`
+through `.ci/run`, `make synth`, `make pnr`, both equivalence targets,
+`netlist-test`, `netlist-check`, `hold-buffers` and `port-timing`. The protocol
+models were not run again, because none of them covers the sequencer.
+
 ## Release 1.1
 
 Version 1.1, 2026-12-20. The media interface was reworked for the FTL companion
@@ -114,10 +124,10 @@ file is placed by hand in the layout. The rework was reviewed before its RTL (ro
 C1 to C11 of the design review) and its credit rules were checked by a third
 Murphi model.
 
-The figures below were measured on the release RTL: `make check` through
-`.ci/run` on a clean clone with an empty HOME, `make model`,
-`make -C model mutants`, `make synth`, `make pnr`, both equivalence targets,
-`netlist-test`, `netlist-check` and `hold-buffers`.
+Its figures were measured with `make check` through `.ci/run` on a clean clone
+with an empty HOME, `make model`, `make -C model mutants`, `make synth`,
+`make pnr`, both equivalence targets, `netlist-test`, `netlist-check` and
+`hold-buffers`.
 
 Not run, and why: no DRC beyond the router's and no LVS, because the flow has no
 ASAP7 sign-off deck; only `four_slot` runs on the synthesized netlist; CI was not
@@ -199,10 +209,11 @@ Reads, Writes and Flush in both LBA formats, partial units merged from their old
 data, FUA, idle-timer padding, reads of data still in the buffer, unmapped reads,
 map segments missed, loaded and written back through a small cache, garbage
 collection of data and map superblocks with host-write pacing and the superblock
-reserve, bad dies, firmware bring-up, and the media interface's credit and stream
-rules. Failure handling (program and erase failures, uncorrectable units beyond a
-host read), range operations, flush-all at shutdown and the system test with
-Rottnest-NVMe are not built yet; `doc/ftl/known_issues.rst` lists them with every
+reserve, bad dies, firmware bring-up, flush-all, raw flash operations, the media
+abort, and the media interface's credit and stream rules, on the behavioural
+memories and on the macro models. Failure handling (program and erase failures,
+uncorrectable units beyond a host read), range operations and the system test
+with Rottnest-NVMe are not built yet; `doc/ftl/known_issues.rst` lists them with every
 failing test and missed target.
 
 Every figure below was measured on the current RTL with the FTL testbench's
@@ -213,9 +224,9 @@ zero-latency flash unless the row says otherwise) by the make target named.
 |---|---|---|---|
 | 4 KiB random Reads, segments resident, 20,000 commands | at most 200 cycles per completion | 130.0 cycles | `make ftl-test` (`ftl_perf_rand_read_s1`) |
 | 4 KiB random Writes, no GC, 20,000 commands | at most 200 cycles per completion | 131.0 cycles | `make ftl-test` (`ftl_perf_rand_write_s1`) |
-| 4 KiB random Reads over four times the cache's reach | printed, with the miss rate | 746.5 cycles per completion, 29.0% of lookups miss | `make ftl-test` (`ftl_perf_cache_reach_s1`) |
+| 4 KiB random Reads over four times the cache's reach | printed, with the miss rate | 626.2 cycles per completion, 28.4% of lookups miss | `make ftl-test` (`ftl_perf_cache_reach_s1`) |
 | 128 KiB sequential Writes and Reads, host stream | at least 0.8 beat per cycle | 0.97 (H2M), 0.98 (M2H) | `make ftl-test` (`ftl_perf_seq_s1`) |
 | idle Read: map data to flash read, last flash beat to first M2H beat | at most 16 cycles each | 15 and 9 cycles | `make ftl-test` (`ftl_perf_idle_lat_s1`) |
-| flip-flops outside SRAM macros, reference configuration | at most 12,000 | 13,113 (missed, see known issues) | `make ftl-synth` |
-| worst setup slack after synthesis, 333 MHz slow corner | 0 or more | -21.3 ps on three endpoints (missed, see known issues) | `make ftl-synth` |
-| steady-state 4 KiB random Writes until every superblock was erased twice | no data lost, free superblocks never below the reserve (3), write amplification printed | no data lost; fewest free superblocks 2 (missed, see known issues); write amplification 2.44 | `make ftl-test` (`ftl_steady_s1`) |
+| flip-flops outside SRAM macros, reference configuration | at most 12,000 | 13,109 (missed, see known issues) | `make ftl-synth` |
+| worst setup slack after synthesis, 333 MHz slow corner | 0 or more | -466.0 ps on paths from `rst` into the map engine (missed, see known issues) | `make ftl-synth` |
+| steady-state 4 KiB random Writes until every superblock was erased twice | no data lost, free superblocks never below the reserve (3), write amplification printed | no data lost; fewest free superblocks 2 (missed, see known issues); write amplification 2.53 | `make ftl-test` (`ftl_steady_s1`) |
