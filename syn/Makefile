@@ -72,25 +72,25 @@ wiring:
 	  $(PNR_EXE) -exit $(ROOT)/$(PNR_CHECK_SCRIPT) > $(PNR_WORK)/wiring.log 2>&1 \
 	  || { tail -20 $(PNR_WORK)/wiring.log; echo "pnr: wiring check did not run"; exit 1; }
 
-# Hold buffers of the routed layout by the kind of path they serve
-hold-buffers:
-	@echo "pnr: hold buffers of the final layout by path"
+# Run a report script on the final layout at both corners: script, log name, what it is
+define layout_report
 	cd $(PNR_WORK) && RESULTS_DIR=$(PNR_WORK)/results/asap7/rnv/base PLATFORM_DIR=$(PLATFORM_DIR) \
 	  ADDITIONAL_LEFS="$(call setting,ADDITIONAL_LEFS)" \
 	  WC_LIB_FILES="$(call setting,WC_LIB_FILES)" BC_LIB_FILES="$(call setting,BC_LIB_FILES)" \
-	  $(PNR_EXE) -exit $(CURDIR)/hold_buffers.tcl > $(PNR_WORK)/hold_buffers.log 2>&1 \
-	  || { tail -20 $(PNR_WORK)/hold_buffers.log; echo "pnr: hold buffer report did not run"; exit 1; }
-	cat $(PNR_WORK)/hold_buffers.log
+	  $(PNR_EXE) -exit $(CURDIR)/$(1) > $(PNR_WORK)/$(2) 2>&1 \
+	  || { tail -20 $(PNR_WORK)/$(2); echo "pnr: $(3) did not run"; exit 1; }
+	cat $(PNR_WORK)/$(2)
+endef
+
+# Hold buffers of the routed layout by the kind of path they serve
+hold-buffers:
+	@echo "pnr: hold buffers of the final layout by path"
+	$(call layout_report,hold_buffers.tcl,hold_buffers.log,hold buffer report)
 
 # Tree latency and the worst port paths of the routed layout
 port-timing:
 	@echo "pnr: clock tree latency and port paths of the final layout"
-	cd $(PNR_WORK) && RESULTS_DIR=$(PNR_WORK)/results/asap7/rnv/base PLATFORM_DIR=$(PLATFORM_DIR) \
-	  ADDITIONAL_LEFS="$(call setting,ADDITIONAL_LEFS)" \
-	  WC_LIB_FILES="$(call setting,WC_LIB_FILES)" BC_LIB_FILES="$(call setting,BC_LIB_FILES)" \
-	  $(PNR_EXE) -exit $(CURDIR)/port_timing.tcl > $(PNR_WORK)/port_timing.log 2>&1 \
-	  || { tail -20 $(PNR_WORK)/port_timing.log; echo "pnr: port timing report did not run"; exit 1; }
-	cat $(PNR_WORK)/port_timing.log
+	$(call layout_report,port_timing.tcl,port_timing.log,port timing report)
 
 pnr-report:
 	$(PYTHON) $(CURDIR)/report.py layout $(PNR_WORK)

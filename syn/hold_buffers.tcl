@@ -1,28 +1,8 @@
 # Hold buffers of a routed layout by path
 
-foreach name {RESULTS_DIR PLATFORM_DIR ADDITIONAL_LEFS WC_LIB_FILES BC_LIB_FILES} {
-    if {![info exists ::env($name)]} {
-        error "hold_buffers.tcl: $name is not set"
-    }
-}
-
 # Load the final layout at both corners
-puts "hold buffers: loading $::env(RESULTS_DIR)/6_final.odb"
-define_corners WC BC
-foreach corner {WC BC} {
-    foreach lib $::env(${corner}_LIB_FILES) {
-        read_liberty -corner $corner $lib
-    }
-}
-read_lef $::env(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef
-read_lef $::env(PLATFORM_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef
-foreach lef $::env(ADDITIONAL_LEFS) {
-    read_lef $lef
-}
-read_db $::env(RESULTS_DIR)/6_final.odb
-read_sdc $::env(RESULTS_DIR)/6_final.sdc
-set_propagated_clock [all_clocks]
-read_spef $::env(RESULTS_DIR)/6_final.spef
+source [file join [file dirname [info script]] load_layout.tcl]
+load_final_layout "hold buffers"
 
 # Name the kind of a path's start or end
 proc point_kind {point} {
