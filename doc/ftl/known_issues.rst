@@ -31,12 +31,6 @@ Missed targets
   total -35.9 ps (``make ftl-synth``). Every other endpoint meets the clock. The
   integrators saw the same logic measure between -42 and +59 ps from run to run.
 
-* Mutant gate: M77 survives ``ftl_random_s1`` and is left out of ``make
-  mutants`` (``dv/mutants/left_out.txt``), so not every FTL row is killed, proved
-  equivalent or waived. M77 changes the clear of the collector's zero-count flag
-  in ``C_IDLE``, which is loaded again before every state that reads it, and no
-  eqy proof of that has passed.
-
 Features not yet built
 ----------------------
 
@@ -117,3 +111,7 @@ Weaknesses
   takes it to mean that a victim is being collected, as the unit plan says.
 * Several unit testbenches were written by their unit's designer; the top-level
   testbench and reference model were written from the specification alone.
+* M77 is proved equivalent with ``sbu_free`` of the collector compared only in the
+  cycles the superblock manager reads it. That the manager reads it nowhere else is
+  drawn from the code of ``rnv_ftl_blk`` and is not proved (Equivalent mutants,
+  Reads of sbu_free).
