@@ -91,7 +91,7 @@ def prove_equivalent(root, work, row):
     with open(local, "w") as handle:
         handle.write(text)
     environment = dict(os.environ, TMPDIR="/tmp")
-    done = subprocess.run(["eqy", "-f", "-d", os.path.join(work, "equiv"), local], cwd=root,
+    done = subprocess.run(["eqy", "-f", "-j", "4", "-d", os.path.join(work, "equiv"), local], cwd=root,
                           stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                           errors="replace", env=environment)
     with open(os.path.join(work, "equiv.log"), "w") as handle:
