@@ -50,7 +50,8 @@ coalescing. It is written in Verilog-2005 for one 333 MHz clock on ASAP7.
   back one that does not need it. Writes hold at most four of the eight list
   slots. Every other command goes to a firmware mailbox,
   which never waits for media dispatch. While media commands wait, I/O fetches
-  leave the last four free tags for admin commands.
+  leave the last four free tags for admin commands, except for a fetch that
+  begins in the two cycles before the block sees the wait.
 - PRP1, PRP2 and chained PRP lists for 4 KiB pages, up to 128 KiB per command.
   Lists of up to three entries live in the command store, so 128 Reads of 16 KiB
   can all be at the FTL; longer lists take one of 8 pool slots.
