@@ -174,7 +174,9 @@ module rnv_ftl_cmd (
 
     wire aborting = media_abort_req;
     wire abort_start = media_abort_req && !abort_seen_reg;
-    wire abort_clean = !s_media_cmd_valid && intake_idle && units_idle && tags_idle && !abort_busy;
+    // Wait out a stored chunk's unit event as well, because the unit it creates is not
+    // counted until the cycle after and would otherwise outlive the acknowledge.
+    wire abort_clean = !s_media_cmd_valid && intake_idle && units_idle && tags_idle && !abort_busy && !hin_valid;
 
     always @(posedge clk) begin
         if (rst) begin
@@ -232,6 +234,11 @@ module rnv_ftl_cmd (
     // Match a chunk check against the command in the checks
     wire chk_intake = !intake_idle && (intake_tag == chk_req_tag);
 
+    // Sink every chunk check taken while the request is high. A Write dropped in the checks
+    // never wrote its context row, and its held check would otherwise be answered from the
+    // row of the tag's previous command.
+    wire chk_drop = (chk_intake && !intake_write) || aborting;
+
     // Tag context and dones
     rnv_ftl_cmd_tags u_tags (
         .clk                (clk),
@@ -251,7 +258,7 @@ module rnv_ftl_cmd (
         .new_done           (new_done),
         .new_flush          (new_flush),
         .chk_hold           (chk_intake && intake_write),
-        .chk_sink           (chk_intake && !intake_write),
+        .chk_sink           (chk_drop),
         .chk_req_valid      (chk_req_valid),
         .chk_req_ready      (chk_req_ready),
         .chk_req_tag        (chk_req_tag),

@@ -7,6 +7,7 @@ module rnv_ftl_cmd_checker (
     input logic                                   s_media_cmd_valid,
     input logic                                   s_media_cmd_ready,
     input logic [         `RNV_FTL_TAG_W-1:0]     s_media_cmd_tag,
+    input logic [         `RNV_FTL_OPC_W-1:0]     s_media_cmd_opcode,
     input logic                                   m_media_done_valid,
     input logic                                   m_media_done_ready,
     input logic [         `RNV_FTL_TAG_W-1:0]     m_media_done_tag,
@@ -42,7 +43,10 @@ module rnv_ftl_cmd_checker (
     input logic [`RNV_FTL_UNITS_PER_PAGE-1:0]     hrd_req_units,
     input logic                                   chk_req_valid,
     input logic                                   chk_req_ready,
+    input logic [         `RNV_FTL_TAG_W-1:0]     chk_req_tag,
     input logic                                   chk_rsp_valid,
+    input logic                                   chk_rsp_keep,
+    input logic                                   units_idle,
     input logic                                   rout_req_valid,
     input logic                                   rout_req_ready,
     input logic [         `RNV_FTL_TAG_W-1:0]     rout_req_tag,
@@ -68,6 +72,7 @@ module rnv_ftl_cmd_checker (
     localparam ENTRY_LIMIT = `RNV_FTL_MAP_OPS - 2 * `RNV_FTL_MAP_OPS_KEPT;
 
     bit       at_ftl        [0:`RNV_FTL_NUM_TAGS-1];
+    bit       write_live    [0:`RNV_FTL_NUM_TAGS-1];
     bit       op_open       [0:255];
     bit [2:0] op_kind       [0:255];
     bit [`RNV_FTL_LPN_W-1:0] op_lpn [0:255];
@@ -78,6 +83,7 @@ module rnv_ftl_cmd_checker (
     int       chk_wait;
     int       chk_held;
     bit       chk_open;
+    bit       chk_live;
     bit       hfl_open;
     int       gfn_open;
     int       afn_open;
@@ -93,7 +99,8 @@ module rnv_ftl_cmd_checker (
     always_ff @(posedge clk) begin
         if (rst) begin
             for (int t = 0; t < `RNV_FTL_NUM_TAGS; t++) begin
-                at_ftl[t] <= 1'b0;
+                at_ftl[t]     <= 1'b0;
+                write_live[t] <= 1'b0;
             end
             for (int i = 0; i < 256; i++) begin
                 op_open[i]   <= 1'b0;
@@ -107,6 +114,7 @@ module rnv_ftl_cmd_checker (
             chk_wait <= 0;
             chk_held <= 0;
             chk_open <= 1'b0;
+            chk_live <= 1'b0;
             hfl_open <= 1'b0;
             gfn_open <= 0;
             afn_open <= 0;
@@ -114,14 +122,17 @@ module rnv_ftl_cmd_checker (
         end else begin
             if (media_abort_req && !$past(media_abort_req)) begin
                 for (int t = 0; t < `RNV_FTL_NUM_TAGS; t++) begin
-                    at_ftl[t] <= 1'b0;
+                    at_ftl[t]     <= 1'b0;
+                    write_live[t] <= 1'b0;
                 end
             end
             if (cmd_take && !media_abort_req) begin
-                at_ftl[s_media_cmd_tag] <= 1'b1;
+                at_ftl[s_media_cmd_tag]     <= 1'b1;
+                write_live[s_media_cmd_tag] <= (s_media_cmd_opcode == `RNV_FTL_OPC_WRITE);
             end
             if (done_take) begin
-                at_ftl[m_media_done_tag] <= 1'b0;
+                at_ftl[m_media_done_tag]     <= 1'b0;
+                write_live[m_media_done_tag] <= 1'b0;
             end
             if (hm_take) begin
                 op_open[hm_req_id] <= 1'b1;
@@ -151,6 +162,7 @@ module rnv_ftl_cmd_checker (
             end
             if (chk_req_valid && chk_req_ready) begin
                 chk_open <= 1'b1;
+                chk_live <= write_live[chk_req_tag] && !media_abort_req;
                 chk_wait <= 0;
             end else if (chk_rsp_valid) begin
                 chk_open <= 1'b0;
@@ -240,6 +252,14 @@ module rnv_ftl_cmd_checker (
 
     a_ack_no_cmd :
     assert property (@(posedge clk) disable iff (rst) $rose(media_abort_ack) |-> !$past(s_media_cmd_valid));
+
+    // No unit is left once the abort is acknowledged
+    a_ack_units :
+    assert property (@(posedge clk) disable iff (rst) media_abort_ack && media_abort_req |-> units_idle);
+
+    // A chunk is kept only for a Write at the FTL when its check was taken outside an abort
+    a_chk_keep_live :
+    assert property (@(posedge clk) disable iff (rst) chk_rsp_valid && chk_rsp_keep |-> chk_live);
 
     // Map operations: labels unique, locking ones limited, held ones on a held lock
     a_hm_label :
