@@ -239,6 +239,24 @@ row                                what it does
 ``ftl_flush_queue_s1``             Twelve Flushes and four FUA Writes offered at once over an open
                                    page with programs of 6,000 cycles, four rounds; at least eight
                                    are in flight and every one completes.
+``ftl_pick_stress_s1``, ``_s2``    512-byte LBAs over four segments with three frames and programs
+                                   of 1,500 to 3,000 cycles, in four phases. Short Reads of six LPNs
+                                   and of the pairs they form, while the same LPNs are written one
+                                   Write at a time, with a Read of each unit as soon as its Write is
+                                   done and of every unit after each Flush (at least ten of each
+                                   kind must find the data in a slot and on flash). Partial Writes
+                                   in flight together on disjoint sectors, full and partial Writes
+                                   overlapping, and Writes across a unit boundary beside partial
+                                   Writes of both units, each round read back. Then map reads of 250
+                                   to 900 cycles that may pass unacknowledged writes, with map and
+                                   M2H ready changing every 100 to 1,500 cycles between calm, stalled
+                                   and random, where at least eight map entry reads must be
+                                   outstanding at once. Last, four rounds of 200 commands offered at
+                                   once. Audits after the partial Writes and at the end.
+``ftl_pick_tags_s1``               200 Reads of 4 KiB offered at once, twice, with map reads of 300
+                                   cycles. The specification holds only Flushes and FUA Writes on the
+                                   port while the FTL is enabled and not paused, so all 128 tags
+                                   must be at the FTL at once.
 =================================  ===================================================================
 
 The unit-test list has macro rows too: ``ftl_map_macros_s1`` and
