@@ -44,8 +44,14 @@ media driver      Plays Rottnest-NVMe's side of the media interface. It offers m
                   every chunk start but one tag's, have chunks start from the newest
                   Write or from any Write at the FTL, and close the done port.
 
-                  It raises ``media_abort_req`` at a cycle the test chooses and offers
-                  no new command until the acknowledge falls. Every tag at the FTL in
+                  It raises ``media_abort_req`` at a cycle the test chooses, or a set
+                  number of cycles after a chosen port event (a command offered or
+                  transferred, an H2M beat, the first beat of an H2M packet, the last
+                  beat of an M2H packet, or a done offered). With no delay after a
+                  command offer, the request rises in the offer's first cycle. It
+                  offers no new command until the acknowledge falls and every started
+                  chunk of a dropped Write has left, as the host block's controller
+                  reset does. Every tag at the FTL in
                   the request's first cycle and every command taken while the request
                   is high is dropped. Started chunks of dropped Writes finish as
                   flagged filler, and dones are taken and discarded from the
@@ -211,6 +217,20 @@ row                                what it does
                                    PAUSE, which must be taken and dropped, and one with 16 KiB Writes
                                    mid-packet, after which CNT_HOST_WRITE may have risen by at most
                                    the dropped units. Writes and Reads afterwards, with an audit.
+``ftl_abort_random_s1``, ``_s2``   300 rounds of 3 to 18 Reads, Writes (one in ten with FUA) and
+                                   Flushes of up to four units on tags 0 to 11, over the last 192
+                                   units of a 1,024-unit drive and past its end. Each round raises
+                                   the request 0 to 30 cycles (half the time 0 to 6) after a port
+                                   event drawn at random, with random H2M read latency, time the
+                                   request stays high, done hold and ready rates. After each abort
+                                   the handshake must finish, no done may name a dropped tag, no good
+                                   Write done may be offered before every chunk of the Write has
+                                   arrived, and every later command must
+                                   finish with the right status and data. Every 50 rounds and at the
+                                   end the drive is audited, CNT_HOST_WRITE must lie between the good
+                                   Writes' units and those plus the dropped Writes' units, no event
+                                   may be logged, and the window is read back. Every trigger must
+                                   fire, and every tag must be dropped by at least two aborts.
 ``ftl_first_unit_s1``              The first command after bring-up of a 128-unit drive with 4 frames
                                    is a 4 KiB Read of LPN 0, whose segment is NEVER_WRITTEN. It must
                                    return zeros with status 0. A Write of the unit and a Read back

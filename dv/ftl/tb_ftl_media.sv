@@ -83,6 +83,8 @@ module tb_ftl_media (
   bit done_rand;
   bit [127:0] tag_m2h_busy;
   int max_outstanding = 128;
+  // commands take tags 0 to tag_pool - 1
+  int tag_pool = 128;
 
   // Test hooks on chunk order and the done port
   bit h2m_hold;
@@ -116,6 +118,26 @@ module tb_ftl_media (
   int stat_abort_dones;
   int stat_abort_taken;
   int n_dropped;
+
+  // Abort trigger: after abort_trigger_skip events of the armed kind, the request rises abort_delay cycles
+  // after the next one. After a command offer, a delay of 0 raises the request in the offer's first cycle.
+  localparam int TRIG_NONE = 0;
+  localparam int TRIG_CMD_TRANSFER = 1;
+  localparam int TRIG_H2M_BEAT = 2;
+  localparam int TRIG_H2M_FIRST = 3;
+  localparam int TRIG_M2H_LAST = 4;
+  localparam int TRIG_DONE_OFFER = 5;
+  localparam int TRIG_CMD_OFFER = 6;
+  int abort_trigger = TRIG_NONE;
+  int abort_trigger_skip;
+  int abort_delay;
+  longint unsigned abort_trigger_cycle;
+  int abort_trigger_tag;
+
+  // An OK Write done offered outside an abort must follow the last beat of every chunk
+  bit check_write_done_data;
+  // cycle of each command's first H2M beat, by serial
+  longint unsigned h2m_first_beat_at[int];
 
   // Flush and FUA commands accepted and not yet done
   int fua_flush_open;
@@ -158,7 +180,7 @@ module tb_ftl_media (
 
   function automatic int pick_tag();
     int free[$];
-    for (int t = 0; t < 128; t++) if (tag_cmd[t] == null) free.push_back(t);
+    for (int t = 0; t < tag_pool && t < 128; t++) if (tag_cmd[t] == null) free.push_back(t);
     if (free.size() == 0) return -1;
     return free[$urandom_range(free.size() - 1)];
   endfunction
@@ -334,6 +356,38 @@ module tb_ftl_media (
     n_dropped++;
   endfunction
 
+  // Raise the abort request in this cycle
+  function automatic void raise_abort();
+    abort_on = 1;
+    abort_acked = 0;
+    abort_first <= 1'b1;
+    abort_done_hold <= abort_done_wait - 1;
+    abort_req <= 1'b1;
+    abort_rise_cycle = cycle;
+    abort_fall_cycle = 64'hFFFF_FFFF_FFFF_FFFF;
+    abort_taken = '0;
+    stat_aborts++;
+  endfunction
+
+  // Count an event of the armed kind, and time the request from the one after the skipped ones
+  function automatic void trigger_event(int kind, int tag);
+    if (abort_trigger != kind || abort_on) return;
+    if (abort_trigger_skip > 0) begin
+      abort_trigger_skip--;
+      return;
+    end
+    abort_trigger = TRIG_NONE;
+    abort_trigger_cycle = cycle;
+    abort_trigger_tag = tag;
+    abort_cycle = cycle + abort_delay;
+  endfunction
+
+  // Whether a started chunk of a dropped Write has yet to leave
+  function automatic bit filler_pending();
+    foreach (start_q[i]) if (start_q[i].filler) return 1;
+    return h2m_active && h2m_cur.filler;
+  endfunction
+
   // Stop starting chunks of the tags an abort drops, and finish the started ones as filler
   function automatic void abort_chunks();
     for (int i = wr_active.size() - 1; i >= 0; i--) if (abort_tags[wr_active[i].tag]) wr_active.delete(i);
@@ -367,6 +421,7 @@ module tb_ftl_media (
       abort_acked = 0;
       abort_tags = '0;
       abort_taken = '0;
+      abort_trigger = TRIG_NONE;
       done_valid_last = 0;
       done_taken_last = 0;
       abort_ack_last = 0;
@@ -389,6 +444,15 @@ module tb_ftl_media (
       done_rand <= 1'b0;
       abort_req <= 1'b0;
     end else begin
+      // Time the abort from port events seen in this cycle
+      if (cmd_valid && cmd_ready) trigger_event(TRIG_CMD_TRANSFER, cmd_tag);
+      if (h2m_tvalid && h2m_tready) begin
+        trigger_event(TRIG_H2M_BEAT, h2m_tid);
+        if (h2m_beat == 0) trigger_event(TRIG_H2M_FIRST, h2m_tid);
+      end
+      if (m2h_tvalid && m2h_tready && m2h_tlast) trigger_event(TRIG_M2H_LAST, m2h_tid);
+      if (done_valid && (!done_valid_last || done_taken_last)) trigger_event(TRIG_DONE_OFFER, done_tag);
+
       // Take a media command; one taken during an abort is dropped with the rest
       if (cmd_valid && cmd_ready) begin
         on_accept(tag_cmd[cmd_tag]);
@@ -404,17 +468,7 @@ module tb_ftl_media (
       // Raise the abort request at the chosen cycle
       abort_first <= 1'b0;
       if (abort_done_hold > 0 && !abort_first) abort_done_hold <= abort_done_hold - 1;
-      if (!abort_on && abort_cycle == cycle) begin
-        abort_on = 1;
-        abort_acked = 0;
-        abort_first <= 1'b1;
-        abort_done_hold <= abort_done_wait - 1;
-        abort_req <= 1'b1;
-        abort_rise_cycle = cycle;
-        abort_fall_cycle = 64'hFFFF_FFFF_FFFF_FFFF;
-        abort_taken = '0;
-        stat_aborts++;
-      end
+      if (!abort_on && abort_cycle == cycle) raise_abort();
 
       // First cycle of the request: every tag at the FTL is dropped
       if (abort_first) begin
@@ -468,9 +522,10 @@ module tb_ftl_media (
         abort_on = 0;
       end
 
-      // Offer the next command on a free tag, except during an abort
+      // Offer the next command on a free tag, except during an abort. The block's controller reset ends only
+      // after every started chunk has left, so a packet of a dropped tag never follows a new command on it.
       if ((!cmd_valid || cmd_ready) && cmd_q.size() > 0 && tags_used < max_outstanding && !abort_on &&
-          $urandom_range(99) < bp_cmd_valid) begin
+          !filler_pending() && $urandom_range(99) < bp_cmd_valid) begin
         automatic int t;
         t = pick_tag();
         if (t >= 0) begin
@@ -490,6 +545,10 @@ module tb_ftl_media (
           cmd_cdw14 <= '0;
           cmd_cdw15 <= '0;
           cmd_len <= c.len[17:0];
+          if (abort_trigger == TRIG_CMD_OFFER) begin
+            trigger_event(TRIG_CMD_OFFER, t);
+            if (abort_cycle == cycle) raise_abort();
+          end
         end
       end
 
@@ -508,6 +567,8 @@ module tb_ftl_media (
 
       // Retire an H2M beat
       if (h2m_tvalid && h2m_tready) begin
+        if (h2m_active && !h2m_first_beat_at.exists(h2m_cur.c.serial)) h2m_first_beat_at[h2m_cur.c.serial] = cycle;
+        if (h2m_active && h2m_tlast) h2m_cur.c.chunks_seen++;
         stat_h2m_beats++;
         if (first_h2m_beat_cycle == 0) first_h2m_beat_cycle = cycle;
         last_h2m_beat_cycle = cycle;
@@ -631,8 +692,15 @@ module tb_ftl_media (
       m2h_tready <= ($urandom_range(99) < bp_m2h_ready);
 
       // Dones: stability, then take one
-      if (done_valid && tag_cmd[done_tag] != null && !done_offered_at.exists(tag_cmd[done_tag].serial))
-        done_offered_at[tag_cmd[done_tag].serial] = cycle;
+      if (done_valid && tag_cmd[done_tag] != null && !done_offered_at.exists(tag_cmd[done_tag].serial)) begin
+        automatic ftl_cmd c;
+        c = tag_cmd[done_tag];
+        done_offered_at[c.serial] = cycle;
+        if (check_write_done_data && !abort_req && tag_live[done_tag] && c.opcode == OPC_WRITE && done_status == ST_OK)
+          check(c.chunks_seen == c.nchunks,
+                $sformatf("Write tag %0d LBA %0d taken at %0d offered a good done after %0d of its %0d chunks arrived (%0d started), last abort request at %0d",
+                          done_tag, c.slba, c.accept_cycle, c.chunks_seen, c.nchunks, c.next_chunk, abort_rise_cycle + 1));
+      end
       if (done_offered) begin
         check(done_valid, "done valid withdrawn before it was taken");
         if (done_valid) check(done_tag == done_last_tag && done_status == done_last_status, "done changed while offered");

@@ -329,6 +329,7 @@
       "gcop_raw":         test_gcop_raw();
       "event_log":        test_event_log();
       "flush_queue":      test_flush_queue();
+      "abort_random":     test_abort_random();
       default:            fail($sformatf("unknown test %s", name));
     endcase
   endtask
