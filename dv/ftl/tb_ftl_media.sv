@@ -98,6 +98,12 @@ module tb_ftl_media (
   int abort_done_wait = 1;
   int abort_done_hold;
   int abort_ack_limit = 20000;
+  // Alternatively the request rises abort_offset cycles after the transfer of the next command on
+  // abort_tag, as the FTL sees both. At offset 0 it rises with the command's offer.
+  int abort_tag = -1;
+  int abort_offset;
+  // tag for the next command, or -1 for a random free one
+  int force_tag = -1;
   bit abort_on;
   bit abort_first;
   bit abort_acked;
@@ -158,6 +164,7 @@ module tb_ftl_media (
 
   function automatic int pick_tag();
     int free[$];
+    if (force_tag >= 0) return (tag_cmd[force_tag] == null) ? force_tag : -1;
     for (int t = 0; t < 128; t++) if (tag_cmd[t] == null) free.push_back(t);
     if (free.size() == 0) return -1;
     return free[$urandom_range(free.size() - 1)];
@@ -334,6 +341,15 @@ module tb_ftl_media (
     n_dropped++;
   endfunction
 
+  function automatic void abort_begin();
+    abort_on = 1;
+    abort_acked = 0;
+    abort_rise_cycle = cycle;
+    abort_fall_cycle = 64'hFFFF_FFFF_FFFF_FFFF;
+    abort_taken = '0;
+    stat_aborts++;
+  endfunction
+
   // Stop starting chunks of the tags an abort drops, and finish the started ones as filler
   function automatic void abort_chunks();
     for (int i = wr_active.size() - 1; i >= 0; i--) if (abort_tags[wr_active[i].tag]) wr_active.delete(i);
@@ -393,6 +409,10 @@ module tb_ftl_media (
       if (cmd_valid && cmd_ready) begin
         on_accept(tag_cmd[cmd_tag]);
         cmd_valid <= 1'b0;
+        if (cmd_tag == abort_tag && abort_offset > 0) begin
+          abort_cycle = cycle + abort_offset - 1;
+          abort_tag = -1;
+        end
         if (abort_req) begin
           abort_tags[cmd_tag] = 1'b1;
           abort_taken[cmd_tag] = 1'b1;
@@ -405,15 +425,10 @@ module tb_ftl_media (
       abort_first <= 1'b0;
       if (abort_done_hold > 0 && !abort_first) abort_done_hold <= abort_done_hold - 1;
       if (!abort_on && abort_cycle == cycle) begin
-        abort_on = 1;
-        abort_acked = 0;
+        abort_begin();
         abort_first <= 1'b1;
         abort_done_hold <= abort_done_wait - 1;
         abort_req <= 1'b1;
-        abort_rise_cycle = cycle;
-        abort_fall_cycle = 64'hFFFF_FFFF_FFFF_FFFF;
-        abort_taken = '0;
-        stat_aborts++;
       end
 
       // First cycle of the request: every tag at the FTL is dropped
@@ -490,6 +505,15 @@ module tb_ftl_media (
           cmd_cdw14 <= '0;
           cmd_cdw15 <= '0;
           cmd_len <= c.len[17:0];
+
+          // Raise the request with the offer
+          if (t == abort_tag && abort_offset == 0) begin
+            abort_tag = -1;
+            abort_begin();
+            abort_first <= 1'b1;
+            abort_done_hold <= abort_done_wait - 1;
+            abort_req <= 1'b1;
+          end
         end
       end
 

@@ -329,6 +329,6 @@
       "gcop_raw":         test_gcop_raw();
       "event_log":        test_event_log();
       "flush_queue":      test_flush_queue();
-      default:            fail($sformatf("unknown test %s", name));
+      default:            run_abort_test(name);
     endcase
   endtask

@@ -374,6 +374,7 @@ module tb_ftl_top;
 `include "tb_ftl_tests_repair.svh"
 `include "tb_ftl_tests_store.svh"
 `include "tb_ftl_tests_ops.svh"
+`include "tb_ftl_tests_abort.svh"
 
   // Final report, one result line
   task automatic report();
