@@ -100,6 +100,12 @@ module tb_ftl_media (
   int abort_done_wait = 1;
   int abort_done_hold;
   int abort_ack_limit = 20000;
+  // Alternatively the request rises abort_offset cycles after the transfer of the next command on
+  // abort_tag, as the FTL sees both. At offset 0 it rises with the command's offer.
+  int abort_tag = -1;
+  int abort_offset;
+  // tag for the next command, or -1 for a random free one
+  int force_tag = -1;
   bit abort_on;
   bit abort_first;
   bit abort_acked;
@@ -180,6 +186,7 @@ module tb_ftl_media (
 
   function automatic int pick_tag();
     int free[$];
+    if (force_tag >= 0) return (tag_cmd[force_tag] == null) ? force_tag : -1;
     for (int t = 0; t < tag_pool && t < 128; t++) if (tag_cmd[t] == null) free.push_back(t);
     if (free.size() == 0) return -1;
     return free[$urandom_range(free.size() - 1)];
@@ -457,6 +464,10 @@ module tb_ftl_media (
       if (cmd_valid && cmd_ready) begin
         on_accept(tag_cmd[cmd_tag]);
         cmd_valid <= 1'b0;
+        if (cmd_tag == abort_tag && abort_offset > 0) begin
+          abort_cycle = cycle + abort_offset - 1;
+          abort_tag = -1;
+        end
         if (abort_req) begin
           abort_tags[cmd_tag] = 1'b1;
           abort_taken[cmd_tag] = 1'b1;
@@ -548,6 +559,12 @@ module tb_ftl_media (
           if (abort_trigger == TRIG_CMD_OFFER) begin
             trigger_event(TRIG_CMD_OFFER, t);
             if (abort_cycle == cycle) raise_abort();
+          end
+
+          // Raise the request with the offer
+          if (t == abort_tag && abort_offset == 0) begin
+            abort_tag = -1;
+            raise_abort();
           end
         end
       end

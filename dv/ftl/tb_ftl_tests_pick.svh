@@ -491,6 +491,6 @@
     case (name)
       "pick_stress":      test_pick_stress();
       "pick_tags":        test_pick_tags();
-      default:            fail($sformatf("unknown test %s", name));
+      default:            run_abort_test(name);
     endcase
   endtask

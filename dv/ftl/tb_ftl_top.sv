@@ -376,6 +376,7 @@ module tb_ftl_top;
 `include "tb_ftl_tests_ops.svh"
 `include "tb_ftl_tests_pick.svh"
 `include "tb_ftl_tests_abort_random.svh"
+`include "tb_ftl_tests_abort.svh"
 
   // Final report, one result line
   task automatic report();
