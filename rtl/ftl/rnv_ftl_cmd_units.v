@@ -340,10 +340,6 @@ module rnv_ftl_cmd_units (
     reg [   SLOT_W-1:0] s1_slot_reg;
     reg [   SLOT_W-1:0] s1_hit_reg;
     reg [     ST_W-1:0] s1_state_reg;
-    reg [    TAG_W-1:0] s1_tag_reg;
-    reg [  CHUNK_W-1:0] s1_chunk_reg;
-    reg                 s1_write_reg;
-    reg [          1:0] s1_status_reg;
     reg [   SLOT_W-1:0] last_pick_reg;
     reg [   LOCK_W-1:0] locks_reg;
     reg [  ENTRY_W-1:0] lookups_reg;
@@ -365,9 +361,10 @@ module rnv_ftl_cmd_units (
     reg s1_rout_reg;
     reg s1_merge_reg;
     reg s1_pad_reg;
+    reg free_hm_reg;
 
     wire s1_hm = s1_hm_reg;
-    wire free_hm = !hm_busy && !s1_hm_reg;
+    wire free_hm = free_hm_reg;
     wire free_hp = !hp_busy && !s1_hp_reg;
     // A query's hit waits in the hit queue after the query has left its own, so queries in
     // flight and hits waiting together stay within the four entries of the hit queue
@@ -390,9 +387,18 @@ module rnv_ftl_cmd_units (
     // media_abort_req comes straight from a port.
     reg [3:0] act_run [0:NUM_SLOTS-1];
     reg [3:0] act_abort [0:NUM_SLOTS-1];
-    reg [NUM_SLOTS-1:0] ok_run;
-    reg [NUM_SLOTS-1:0] ok_abort;
     reg release_run;
+
+    // Ports the unit would take if picked now, with and without an abort
+    reg [NUM_SLOTS-1:0] kind_lookup;
+    reg [NUM_SLOTS-1:0] kind_hm;
+    reg [NUM_SLOTS-1:0] kind_hp;
+    reg [NUM_SLOTS-1:0] kind_opq;
+    reg [NUM_SLOTS-1:0] kind_hrd;
+    reg [NUM_SLOTS-1:0] kind_rout;
+    reg [NUM_SLOTS-1:0] kind_merge;
+    reg [NUM_SLOTS-1:0] kind_abort_hm;
+    reg [NUM_SLOTS-1:0] kind_abort_pad;
 
     integer s;
     always @(*) begin
@@ -420,34 +426,70 @@ module rnv_ftl_cmd_units (
                 S_MERGEZ, S_HELD, S_UNLOCK: act_abort[s] = ACT_UNLOCK;
                 default: act_abort[s] = ACT_NONE;
             endcase
-            if (act_run[s] == ACT_HELD || act_run[s] == ACT_UNLOCK) begin
+            if (state_reg[s] == S_HELD || state_reg[s] == S_UNLOCK) begin
                 release_run = 1'b1;
             end
+
+            kind_lookup[s]    = (state_reg[s] == S_LOOKUP) || (state_reg[s] == S_LOCK);
+            kind_hm[s]        = (act_run[s] == ACT_LOOKUP) || (act_run[s] == ACT_XCHG) || (act_run[s] == ACT_LOCK) ||
+                                (act_run[s] == ACT_HELD) || (act_run[s] == ACT_UNLOCK);
+            kind_hp[s]        = (act_run[s] == ACT_HP);
+            kind_opq[s]       = (act_run[s] == ACT_OPQ);
+            kind_hrd[s]       = (act_run[s] == ACT_HRD);
+            kind_rout[s]      = (act_run[s] == ACT_ROUT);
+            kind_merge[s]     = (act_run[s] == ACT_MERGE);
+            kind_abort_hm[s]  = (act_abort[s] == ACT_UNLOCK);
+            kind_abort_pad[s] = (act_abort[s] == ACT_PAD);
         end
-        for (s = 0; s < NUM_SLOTS; s = s + 1) begin
-            case (act_run[s])
-                ACT_HELD, ACT_UNLOCK: ok_run[s] = free_hm;
-                ACT_LOOKUP: ok_run[s] = free_hm && free_entry && !release_run;
-                ACT_XCHG, ACT_LOCK: ok_run[s] = free_hm && free_entry && free_lock && !release_run;
-                ACT_OPQ: ok_run[s] = free_opq;
-                ACT_HRD: ok_run[s] = free_hrd;
-                ACT_ROUT: ok_run[s] = free_rout;
-                ACT_HP: ok_run[s] = free_hp;
-                ACT_MERGE: ok_run[s] = free_merge;
-                ACT_CREL: ok_run[s] = 1'b1;
-                default: ok_run[s] = 1'b0;
+    end
+
+    // Gate each kind of map step once, ahead of the per-unit checks
+    wire gate_lookup = free_hm && free_entry && !release_run;
+    wire gate_lock = gate_lookup && free_lock;
+
+    reg [NUM_SLOTS-1:0] ok_run;
+    reg [NUM_SLOTS-1:0] ok_abort;
+
+    integer k;
+    always @(*) begin
+        for (k = 0; k < NUM_SLOTS; k = k + 1) begin
+            case (act_run[k])
+                ACT_HELD, ACT_UNLOCK: ok_run[k] = free_hm;
+                ACT_LOOKUP: ok_run[k] = gate_lookup;
+                ACT_XCHG, ACT_LOCK: ok_run[k] = gate_lock;
+                ACT_OPQ: ok_run[k] = free_opq;
+                ACT_HRD: ok_run[k] = free_hrd;
+                ACT_ROUT: ok_run[k] = free_rout;
+                ACT_HP: ok_run[k] = free_hp;
+                ACT_MERGE: ok_run[k] = free_merge;
+                ACT_CREL: ok_run[k] = 1'b1;
+                default: ok_run[k] = 1'b0;
             endcase
-            case (act_abort[s])
-                ACT_UNLOCK: ok_abort[s] = free_hm;
-                ACT_PAD: ok_abort[s] = free_pad;
-                ACT_CREL, ACT_DROP: ok_abort[s] = 1'b1;
-                default: ok_abort[s] = 1'b0;
+            case (act_abort[k])
+                ACT_UNLOCK: ok_abort[k] = free_hm;
+                ACT_PAD: ok_abort[k] = free_pad;
+                ACT_CREL, ACT_DROP: ok_abort[k] = 1'b1;
+                default: ok_abort[k] = 1'b0;
             endcase
         end
     end
 
-    // Pick one-hot, round robin from the unit after the last pick. The state update then
-    // needs no index decode, which keeps the pick inside one cycle.
+    // Pick one-hot, round robin from the unit after the last pick. The search above the
+    // last pick and the search over all units run side by side, and each finds its lowest
+    // set bit with a prefix OR, so the grant stays a few gates deep.
+    function [NUM_SLOTS-1:0] lowest_bit;
+        input [NUM_SLOTS-1:0] bits;
+        reg [NUM_SLOTS-1:0] seen;
+        integer d;
+        begin
+            seen = bits;
+            for (d = 1; d < NUM_SLOTS; d = d * 2) begin
+                seen = seen | (seen << d);
+            end
+            lowest_bit = bits & ~(seen << 1);
+        end
+    endfunction
+
     reg [NUM_SLOTS-1:0] above_mask;
 
     integer a;
@@ -459,72 +501,57 @@ module rnv_ftl_cmd_units (
 
     wire [NUM_SLOTS-1:0] run_above = ok_run & above_mask;
     wire [NUM_SLOTS-1:0] abort_above = ok_abort & above_mask;
-    wire [NUM_SLOTS-1:0] run_low = (run_above != {NUM_SLOTS{1'b0}}) ? run_above : ok_run;
-    wire [NUM_SLOTS-1:0] abort_low = (abort_above != {NUM_SLOTS{1'b0}}) ? abort_above : ok_abort;
-    reg [NUM_SLOTS-1:0] grant_run;
-    reg [NUM_SLOTS-1:0] grant_abort;
-    reg below_run;
-    reg below_abort;
-
-    // Keep the lowest set bit as OR terms rather than x & -x, so no carry chain is built
-    integer g;
-    always @(*) begin
-        below_run   = 1'b0;
-        below_abort = 1'b0;
-        for (g = 0; g < NUM_SLOTS; g = g + 1) begin
-            grant_run[g]   = run_low[g] && !below_run;
-            grant_abort[g] = abort_low[g] && !below_abort;
-            below_run      = below_run || run_low[g];
-            below_abort    = below_abort || abort_low[g];
-        end
-    end
+    wire [NUM_SLOTS-1:0] grant_run = (run_above != {NUM_SLOTS{1'b0}}) ? lowest_bit(run_above) : lowest_bit(ok_run);
+    wire [NUM_SLOTS-1:0] grant_abort = (abort_above != {NUM_SLOTS{1'b0}}) ? lowest_bit(abort_above) :
+                                                                             lowest_bit(ok_abort);
     wire [NUM_SLOTS-1:0] grant = aborting ? grant_abort : grant_run;
     wire pick_found = aborting ? (ok_abort != {NUM_SLOTS{1'b0}}) : (ok_run != {NUM_SLOTS{1'b0}});
 
-    // Encode the grant and select the granted unit's action and next state
+    // Encode the grant and select the granted unit's action and fields
     reg [SLOT_W-1:0] pick_slot;
-    reg [3:0] pick_slot_act;
+    reg [3:0] run_slot_act;
+    reg [3:0] abort_slot_act;
     reg [NUM_SLOTS-1:0] grant_drop;
     reg [TAG_W-1:0] grant_tag;
     reg [ST_W-1:0] grant_state;
-    reg [CHUNK_W-1:0] grant_chunk;
-    reg [1:0] grant_status;
-    reg grant_write;
 
     integer e;
     always @(*) begin
-        pick_slot     = {SLOT_W{1'b0}};
-        pick_slot_act = ACT_NONE;
-        grant_tag     = {TAG_W{1'b0}};
-        grant_state   = {ST_W{1'b0}};
-        grant_chunk   = {CHUNK_W{1'b0}};
-        grant_status  = 2'b00;
-        grant_write   = 1'b0;
+        pick_slot      = {SLOT_W{1'b0}};
+        run_slot_act   = ACT_NONE;
+        abort_slot_act = ACT_NONE;
+        grant_tag      = {TAG_W{1'b0}};
+        grant_state    = {ST_W{1'b0}};
         for (e = 0; e < NUM_SLOTS; e = e + 1) begin
-            pick_slot     = pick_slot | ({SLOT_W{grant[e]}} & e[SLOT_W-1:0]);
-            pick_slot_act = pick_slot_act | ({4{grant[e]}} & (aborting ? act_abort[e] : act_run[e]));
-            grant_tag     = grant_tag | ({TAG_W{grant[e]}} & tag_reg[e]);
-            grant_state   = grant_state | ({ST_W{grant[e]}} & state_reg[e]);
-            grant_chunk   = grant_chunk | ({CHUNK_W{grant[e]}} & chunk_reg[e]);
-            grant_status  = grant_status | ({2{grant[e]}} & status_reg[e]);
-            grant_write   = grant_write | (grant[e] & write_reg[e]);
-            grant_drop[e] = grant[e] && (state_reg[e] == S_OPQ || state_reg[e] == S_HRD);
+            pick_slot      = pick_slot | ({SLOT_W{grant[e]}} & e[SLOT_W-1:0]);
+            run_slot_act   = run_slot_act | ({4{grant_run[e]}} & act_run[e]);
+            abort_slot_act = abort_slot_act | ({4{grant_abort[e]}} & act_abort[e]);
+            grant_tag      = grant_tag | ({TAG_W{grant[e]}} & tag_reg[e]);
+            grant_state    = grant_state | ({ST_W{grant[e]}} & state_reg[e]);
+            grant_drop[e]  = grant[e] && (state_reg[e] == S_OPQ || state_reg[e] == S_HRD);
         end
     end
 
     // A hit goes to M2H for a Read, or fills a partial Write; during an abort a Read's hit
     // still runs a one-sector fill into the unit's own slot, because that is what drops the pin.
     wire hit_write = write_reg[hit_slot];
-    wire hit_ok = hit_valid && ((hit_write || aborting) ? free_merge : free_rout);
+    wire hit_fill = hit_write || aborting;
+    wire hit_ok = hit_valid && (hit_fill ? free_merge : free_rout);
+    wire unit_go = open && !ctx_busy && !hit_ok;
     wire pick_hit = open && !ctx_busy && hit_ok;
-    wire pick_unit = open && !ctx_busy && !hit_ok && pick_found;
-    wire [3:0] pick_act = pick_hit ? ((hit_write || aborting) ? ACT_MERGE : ACT_ROUT) : pick_slot_act;
-    wire [SLOT_W-1:0] picked = pick_hit ? hit_slot : pick_slot;
+    wire pick_unit = unit_go && pick_found;
+    wire [NUM_SLOTS-1:0] take = {NUM_SLOTS{unit_go}} & grant;
+    wire [3:0] pick_slot_act = aborting ? abort_slot_act : run_slot_act;
+    wire [3:0] pick_act = hit_ok ? (hit_fill ? ACT_MERGE : ACT_ROUT) : pick_slot_act;
     wire pick = pick_hit || pick_unit;
+
+    // Select the hit's slot and tag on hit_ok alone, because nothing reads them unless
+    // the pick is made, and ctx_busy arrives late from the chunk checks
+    wire [SLOT_W-1:0] picked = hit_ok ? hit_slot : pick_slot;
 
     assign hit_pop = pick_hit;
     assign ctx_rd_valid = pick;
-    assign ctx_rd_tag = pick_hit ? tag_reg[hit_slot] : grant_tag;
+    assign ctx_rd_tag = hit_ok ? tag_reg[hit_slot] : grant_tag;
 
     // State after the pick, for the hit and for every unit
     function [ST_W-1:0] next_state;
@@ -545,15 +572,28 @@ module rnv_ftl_cmd_units (
         end
     endfunction
 
-    wire [ST_W-1:0] pick_next = next_state(pick_act);
+    wire [ST_W-1:0] hit_next = hit_fill ? W_MERGE : S_FREE;
     reg [ST_W-1:0] unit_next [0:NUM_SLOTS-1];
 
     integer n;
     always @(*) begin
         for (n = 0; n < NUM_SLOTS; n = n + 1) begin
-            unit_next[n] = next_state(aborting ? act_abort[n] : act_run[n]);
+            unit_next[n] = aborting ? next_state(act_abort[n]) : next_state(act_run[n]);
         end
     end
+
+    // Sort the step by port straight from the grants, and apply the abort level last
+    wire run_go = unit_go && !aborting;
+    wire abort_go = unit_go && aborting;
+    wire run_hm = (grant_run & kind_hm) != {NUM_SLOTS{1'b0}};
+    wire abort_hm = (grant_abort & kind_abort_hm) != {NUM_SLOTS{1'b0}};
+    wire step_hm_next = unit_go && (aborting ? abort_hm : run_hm);
+    wire step_hp_next = run_go && ((grant_run & kind_hp) != {NUM_SLOTS{1'b0}});
+    wire step_opq_next = run_go && ((grant_run & kind_opq) != {NUM_SLOTS{1'b0}});
+    wire step_hrd_next = run_go && ((grant_run & kind_hrd) != {NUM_SLOTS{1'b0}});
+    wire step_rout_next = (pick_hit && !hit_fill) || (run_go && ((grant_run & kind_rout) != {NUM_SLOTS{1'b0}}));
+    wire step_merge_next = (pick_hit && hit_fill) || (run_go && ((grant_run & kind_merge) != {NUM_SLOTS{1'b0}}));
+    wire step_pad_next = abort_go && ((grant_abort & kind_abort_pad) != {NUM_SLOTS{1'b0}});
 
     always @(posedge clk) begin
         if (rst) begin
@@ -574,24 +614,37 @@ module rnv_ftl_cmd_units (
             s1_merge_reg <= 1'b0;
             s1_pad_reg   <= 1'b0;
         end else begin
-            s1_hm_reg    <= pick && (pick_act == ACT_LOOKUP || pick_act == ACT_XCHG || pick_act == ACT_LOCK ||
-                                     pick_act == ACT_HELD || pick_act == ACT_UNLOCK);
-            s1_hp_reg    <= pick && (pick_act == ACT_HP);
-            s1_opq_reg   <= pick && (pick_act == ACT_OPQ);
-            s1_hrd_reg   <= pick && (pick_act == ACT_HRD);
-            s1_rout_reg  <= pick && (pick_act == ACT_ROUT);
-            s1_merge_reg <= pick && (pick_act == ACT_MERGE);
-            s1_pad_reg   <= pick && (pick_act == ACT_PAD);
+            s1_hm_reg    <= step_hm_next;
+            s1_hp_reg    <= step_hp_next;
+            s1_opq_reg   <= step_opq_next;
+            s1_hrd_reg   <= step_hrd_next;
+            s1_rout_reg  <= step_rout_next;
+            s1_merge_reg <= step_merge_next;
+            s1_pad_reg   <= step_pad_next;
         end
-        s1_act_reg    <= pick_act;
-        s1_slot_reg   <= picked;
-        s1_hit_reg    <= hit_source;
-        s1_state_reg  <= pick_hit ? state_reg[hit_slot] : grant_state;
-        s1_tag_reg    <= ctx_rd_tag;
-        s1_chunk_reg  <= pick_hit ? chunk_reg[hit_slot] : grant_chunk;
-        s1_write_reg  <= pick_hit ? hit_write : grant_write;
-        s1_status_reg <= pick_hit ? status_reg[hit_slot] : grant_status;
+        s1_act_reg   <= pick_act;
+        s1_slot_reg  <= picked;
+        s1_hit_reg   <= hit_source;
+        s1_state_reg <= hit_ok ? state_reg[hit_slot] : grant_state;
     end
+
+    // Keep the hm port's freedom in its own register, because s1_hm_reg also enables the
+    // request registers and is too heavily loaded to start the pick. The value is exact:
+    // a step picked now, or a request still waiting at hm, keeps the port busy next cycle.
+    always @(posedge clk) begin
+        if (rst) begin
+            free_hm_reg <= 1'b1;
+        end else begin
+            free_hm_reg <= !step_hm_next && !s1_hm_reg && !(hm_busy && !hm_req_ready);
+        end
+    end
+
+    // Read the picked unit's fields in stage 1 from its own entry. A unit in stage 1 still
+    // holds its slot, so no create can overwrite the entry before the step is issued.
+    wire [TAG_W-1:0] s1_tag = tag_reg[s1_slot_reg];
+    wire [CHUNK_W-1:0] s1_chunk = chunk_reg[s1_slot_reg];
+    wire s1_write = write_reg[s1_slot_reg];
+    wire [1:0] s1_status = status_reg[s1_slot_reg];
 
     // Unit payloads: new PPN from hp, old entry from a lookup
 
@@ -675,16 +728,16 @@ module rnv_ftl_cmd_units (
         .step_count_read  (s1_is_rout && s1_state_reg != S_ROUTF),
         .step_evt_uncorr  (s1_is_rout && s1_state_reg == S_ROUTU),
         .step_evt_erased  (s1_is_rout && s1_state_reg == S_ROUTX),
-        .step_evt_merge   (s1_valid_reg && s1_act_reg == ACT_UNLOCK && s1_status_reg == UST_WRITE_FAULT &&
+        .step_evt_merge   (s1_valid_reg && s1_act_reg == ACT_UNLOCK && s1_status == UST_WRITE_FAULT &&
                            !aborting),
         .step_slot        (s1_slot_reg),
         .step_hit_slot    (s1_hit_reg),
         .step_hit         (s1_hit),
         .step_zero        (s1_zero),
-        .step_write       (s1_write_reg),
-        .step_tag         (s1_tag_reg),
-        .step_chunk       (s1_chunk_reg),
-        .step_status      (s1_status_reg),
+        .step_write       (s1_write),
+        .step_tag         (s1_tag),
+        .step_chunk       (s1_chunk),
+        .step_status      (s1_status),
         .step_new         (new_word[PPN_W-1:0]),
         .step_old         (old_word[PPN_W-1:0]),
         .ctx_rd_lpn       (ctx_rd_lpn),
@@ -913,10 +966,10 @@ module rnv_ftl_cmd_units (
             // Move the picked unit on. A picked unit waits for no answer, so no update above
             // names it, and the pick goes last to keep it nearest the register.
             if (pick_hit) begin
-                state_reg[hit_slot] <= pick_next;
+                state_reg[hit_slot] <= hit_next;
             end
             for (u = 0; u < NUM_SLOTS; u = u + 1) begin
-                if (pick_unit && grant[u]) begin
+                if (take[u]) begin
                     state_reg[u] <= unit_next[u];
                 end
             end
@@ -951,7 +1004,7 @@ module rnv_ftl_cmd_units (
 
     // Read fences: lookups counted in two epochs, retired when their PPN is no longer used
 
-    wire lookup_issue = pick_unit && (pick_act == ACT_LOOKUP || pick_act == ACT_LOCK);
+    wire lookup_issue = !aborting && ((take & kind_lookup) != {NUM_SLOTS{1'b0}});
     wire retire_hm = hm_rsp_valid && hm_is_lookup && (map_fatal || hm_reserved);
     wire retire_opq = opq_rsp_valid && opq_rsp_hit;
     wire retire_hrd = hrd_rsp_valid;
@@ -959,7 +1012,7 @@ module rnv_ftl_cmd_units (
     wire retire_hm_epoch = epoch_reg[rsp_slot];
     wire retire_opq_epoch = epoch_reg[opq_out_slot];
     wire retire_hrd_epoch = epoch_reg[hrd_rsp_slot];
-    wire retire_drop_epoch = epoch_reg[pick_slot];
+    wire retire_drop_epoch = ((grant & epoch_reg) != {NUM_SLOTS{1'b0}});
 
     wire fence_epoch;
 
@@ -984,9 +1037,12 @@ module rnv_ftl_cmd_units (
         .fence_epoch   (fence_epoch)
     );
 
+    integer f;
     always @(posedge clk) begin
-        if (lookup_issue) begin
-            epoch_reg[pick_slot] <= fence_epoch;
+        for (f = 0; f < NUM_SLOTS; f = f + 1) begin
+            if (take[f] && kind_lookup[f] && !aborting) begin
+                epoch_reg[f] <= fence_epoch;
+            end
         end
     end
 

@@ -334,7 +334,14 @@ module rnv_ftl_cmd_units_checker (
     input logic [`RNV_FTL_SLOT_W-1:0]       merge_done_slot,
     input logic                             flag_event,
     input logic                             flag_valid_reg,
-    input logic                             flag_pop
+    input logic                             flag_pop,
+    input logic [`RNV_FTL_NUM_SLOTS-1:0]    grant,
+    input logic                             free_hm_reg,
+    input logic                             hm_busy,
+    input logic                             s1_hm_reg,
+    input logic                             s1_valid_reg,
+    input logic [`RNV_FTL_TAG_W-1:0]        s1_tag,
+    input logic [`RNV_FTL_TAG_W-1:0]        ctx_rd_tag
 );
 
     wire pick = pick_unit || pick_hit;
@@ -350,6 +357,18 @@ module rnv_ftl_cmd_units_checker (
                  !(hm_rsp_valid && rsp_slot == picked) && !(hp_rsp_valid && hp_rsp_slot == picked) &&
                  !(opq_rsp_valid && opq_out_slot == picked) && !(hrd_rsp_valid && hrd_rsp_slot == picked) &&
                  !(merge_done_valid && merge_done_slot == picked));
+
+    // The round robin grants one unit at most
+    a_grant_onehot :
+    assert property (@(posedge clk) disable iff (rst) $onehot0(grant));
+
+    // The registered hm gate matches the port and stage 1
+    a_free_hm :
+    assert property (@(posedge clk) disable iff (rst) free_hm_reg == (!hm_busy && !s1_hm_reg));
+
+    // Stage 1 reads the same unit entry that the pick read
+    a_s1_entry :
+    assert property (@(posedge clk) disable iff (rst) s1_valid_reg |-> s1_tag == $past(ctx_rd_tag));
 
     // A flagged chunk's finish is sent before the next one
     a_flag_taken :
