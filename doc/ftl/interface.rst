@@ -183,7 +183,10 @@ On ``media_abort_req`` the FTL finishes any packet in progress on
 dropped Read, pads every page position a dropped Write holds but has not written to
 the map (once the position's merge read or fill has finished), and raises
 ``media_abort_ack``. It takes ``s_axis_h2m`` under the 16-cycle rule before,
-during and after the abort, and discards every packet of a dropped tag. From the
+during and after the abort, and discards every packet of a dropped tag. A packet
+names only its tag, so every chunk that the host interface started before the
+request rose must end before the interface offers a command on that tag again,
+and before it raises the next request. From the
 second cycle of the request until it falls, ``s_media_cmd_ready`` is high, and no
 rule that holds it low at other times (ENABLE, PAUSE) applies. A command taken
 while the request is high is dropped with no done, and the acknowledge rises only
