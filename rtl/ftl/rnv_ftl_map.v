@@ -406,6 +406,8 @@ module rnv_ftl_map (
     reg [DATA_W-1:0]      ram_b_wr_mask;
     reg [OP_W-1:0]        ram_b_wr_op;
 
+    // Write whole words. A held take rewrites the compare half with the zero that every hm
+    // operation was taken with, so the request valids never reach the 64 mask pins.
     rnv_ram_1r1w #(
         .DEPTH  (RAM_DEPTH),
         .WIDTH  (DATA_W),
@@ -418,7 +420,7 @@ module rnv_ftl_map (
         .wr_en   (take),
         .wr_addr ({3'd0, take_op}),
         .wr_data ({take_cmp, take_new}),
-        .wr_mask ({{ENTRY_W{!held_take}}, {ENTRY_W{1'b1}}})
+        .wr_mask ({DATA_W{1'b1}})
     );
 
     rnv_ram_1r1w #(
@@ -444,7 +446,9 @@ module rnv_ftl_map (
     wire               r_seg_odd  = lpn_reg[r_op][10];
     wire               r_entry_odd = lpn_reg[r_op][0];
     wire               r_to_op    = op_r_valid;
-    wire               r_dir      = r_to_op && (state_reg[r_op] == ST_DIR_WAIT);
+    // Decode a directory return from its tag alone and use it only under r_to_op. The late
+    // read valid then meets the mask pins of RAM B through a single gate.
+    wire               r_dir      = (state_reg[r_op] == ST_DIR_WAIT);
     /* verilator lint_off UNUSEDSIGNAL */
     // A directory word is only tested for a frame entry.
     wire [ENTRY_W-1:0] r_dir_word = r_seg_odd ? r_hi : r_lo;
@@ -821,8 +825,10 @@ module rnv_ftl_map (
         end
     end
 
+    // Load the first free entry in every cycle. Its fields are unused until it is taken,
+    // and keeping the request valids out of these enables keeps reset off 16 wide nets.
     always @(posedge clk) begin
-        if (new_take) begin
+        if (free_found) begin
             kind_reg[free_op] <= take_kind;
             port_reg[free_op] <= take_port;
             lpn_reg[free_op]  <= take_lpn;

@@ -205,8 +205,15 @@ module rnv_ftl_map_port (
     assign dir_take   = dir_valid && !fatal_reg && read_open && !bulk_ar_valid && !mcm_rd_go && !entry_valid;
     assign write_take = write_valid && !fatal_reg && write_open && !mcm_wr_go;
 
-    // Address the directory word of a segment and the entry word of an LPN
-    wire [PAGE_W-1:0] dir_page   = cfg_dir_base + {{(PAGE_W - 8) {1'b0}}, dir_pair[16:9]};
+    // Address the directory word of a segment and the entry word of an LPN. The directory
+    // page adds the pair to the low byte of the base only. Its carry then flips the upper
+    // base bits that an increment would flip, found from the base alone, because a full
+    // add or a rippled increment behind the candidate's LPN mux does not fit the cycle.
+    wire [8:0]        dir_low_sum   = {1'b0, cfg_dir_base[7:0]} + {1'b0, dir_pair[16:9]};
+    wire [PAGE_W-9:0] dir_high      = cfg_dir_base[PAGE_W-1:8];
+    wire [PAGE_W-9:0] dir_high_flip = dir_high ^ (dir_high + {{(PAGE_W - 9) {1'b0}}, 1'b1});
+    wire [PAGE_W-1:0] dir_page   = {dir_high ^ (dir_high_flip & {(PAGE_W - 8) {dir_low_sum[8]}}),
+                                    dir_low_sum[7:0]};
     wire [`RNV_FTL_MAP_ADDR_W-1:0] dir_addr = {dir_page, dir_pair[8:0], 3'd0};
     wire [PAGE_W-1:0] entry_page = cfg_frame_base + {{(PAGE_W - FRAME_W) {1'b0}}, stage_frame};
     wire [`RNV_FTL_MAP_ADDR_W-1:0] entry_addr = {entry_page, stage_index[9:1], 3'd0};
