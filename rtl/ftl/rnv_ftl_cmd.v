@@ -259,6 +259,8 @@ module rnv_ftl_cmd (
         .new_flush          (new_flush),
         .chk_hold           (chk_intake && intake_write),
         .chk_sink           (chk_drop),
+        .drop_valid         (abort_seen_reg),
+        .drop_tag           (intake_tag),
         .chk_req_valid      (chk_req_valid),
         .chk_req_ready      (chk_req_ready),
         .chk_req_tag        (chk_req_tag),

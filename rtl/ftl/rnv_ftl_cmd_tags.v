@@ -20,6 +20,8 @@ module rnv_ftl_cmd_tags (
     input  wire                            new_flush,
     input  wire                            chk_hold,
     input  wire                            chk_sink,
+    input  wire                            drop_valid,
+    input  wire [    `RNV_FTL_TAG_W-1:0]   drop_tag,
     input  wire                            chk_req_valid,
     output wire                            chk_req_ready,
     input  wire [    `RNV_FTL_TAG_W-1:0]   chk_req_tag,
@@ -136,6 +138,12 @@ module rnv_ftl_cmd_tags (
     assign a_wr_data = {{(WORD_W - A_LAST_CHUNK - CHUNK_W) {1'b0}}, new_last_chunk, new_last, new_first,
                         new_lpn, epoch_reg, new_kind};
 
+    // Clear the kind of the tag in the checks through an abort. A Write dropped there never
+    // wrote its row, and a packet of it that ends after the request falls would otherwise be
+    // kept against the tag's previous command. Only the kind is written, so live units keep
+    // their fields for the abort steps.
+    localparam [WORD_W-1:0] KIND_MASK = {{(WORD_W - 2) {1'b0}}, 2'b11} << A_KIND;
+
     rnv_ram_1r1w #(
         .DEPTH (NUM_TAGS),
         .WIDTH (WORD_W),
@@ -145,10 +153,10 @@ module rnv_ftl_cmd_tags (
         .rd_en  (chk_take || ctx_rd_valid),
         .rd_addr(chk_take ? chk_req_tag : ctx_rd_tag),
         .rd_data(a_rd_data),
-        .wr_en  (new_take),
-        .wr_addr(new_tag),
-        .wr_data(a_wr_data),
-        .wr_mask({WORD_W{1'b1}})
+        .wr_en  (new_take || drop_valid),
+        .wr_addr(drop_valid ? drop_tag : new_tag),
+        .wr_data(drop_valid ? {WORD_W{1'b0}} : a_wr_data),
+        .wr_mask(drop_valid ? KIND_MASK : {WORD_W{1'b1}})
     );
 
     wire [1:0] a_kind = a_rd_data[A_KIND+:2];
