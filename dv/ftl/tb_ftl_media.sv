@@ -92,6 +92,12 @@ module tb_ftl_media (
   // 0 one of the four oldest Writes, 1 the newest Write, 2 any Write at the FTL
   int h2m_order;
   bit done_block;
+  // Slow host reads on h2m_slow_tag: each packet's first beat waits h2m_slow_first cycles and its last beat
+  // h2m_slow_last cycles with tvalid low. The block has no gap limit on its own H2M packets.
+  int h2m_slow_tag = -1;
+  int h2m_slow_first;
+  int h2m_slow_last;
+  int h2m_slow_left;
 
   // Media abort: the request rises at abort_cycle and falls abort_fall_wait cycles after the acknowledge
   longint unsigned abort_cycle = 64'hFFFF_FFFF_FFFF_FFFF;
@@ -590,6 +596,7 @@ module tb_ftl_media (
         if (first_h2m_beat_cycle == 0) first_h2m_beat_cycle = cycle;
         last_h2m_beat_cycle = cycle;
         h2m_beat++;
+        if (h2m_active && h2m_beat == 1 && h2m_cur.c.tag == h2m_slow_tag) h2m_slow_left = h2m_slow_last;
         if (h2m_tlast) begin
           h2m_active = 0;
           stat_pkts_out++;
@@ -627,9 +634,12 @@ module tb_ftl_media (
         h2m_active = 1;
         h2m_beat = 0;
         h2m_beats = chunk_bytes(h2m_cur.c, h2m_cur.chunk) / 32;
+        h2m_slow_left = (h2m_cur.c.tag == h2m_slow_tag) ? h2m_slow_first : 0;
       end
       if (h2m_active && (!h2m_tvalid || h2m_tready) && h2m_beat < h2m_beats) begin
-        if ($urandom_range(99) < bp_h2m_valid || h2m_beat == 0) begin
+        if (h2m_slow_left > 0 && (h2m_beat == 0 || h2m_beat == h2m_beats - 1)) begin
+          h2m_slow_left--;
+        end else if ($urandom_range(99) < bp_h2m_valid || h2m_beat == 0) begin
           h2m_tvalid <= 1'b1;
           h2m_tdata <= h2m_beat_data(h2m_cur.c, h2m_cur.chunk, h2m_beat);
           h2m_tid <= h2m_cur.c.tag[6:0];
