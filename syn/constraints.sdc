@@ -36,10 +36,11 @@ set_load 2.0 [all_outputs]
 # Input delays, reset included
 # The synchronous reset comes from a register outside the block and is timed
 # like any other input, with no exception. It fans out to every control flop.
-# Before placement the net has no buffers, so its delay is not yet meaningful.
-# Synthesis counts such a wide net as buffered, and the flow's design repair
-# after global placement builds the buffer tree, from which point the reset
-# paths are timed at full weight like data.
+# Synthesis buffers the port's own net and times the reset through that tree,
+# but a wide net that logic derives from the reset can stay on a small driver
+# with a slew over the limit, and it is timed at that slew. The RTL keeps the
+# reset off wide enables and write masks for that reason. The flow's design
+# repair after global placement buffers and resizes such nets.
 set_input_delay -clock clk -max [expr {$latency_slow_long + $input_max}] $inputs_except_clock
 set_input_delay -clock clk -min [expr {$latency_fast_short + $input_min}] $inputs_except_clock
 
