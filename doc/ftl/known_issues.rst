@@ -15,28 +15,24 @@ Failing tests
   streams may draw on the reserve superblocks by the specification, and with exact
   pacing the free count dips to one below it while a victim is relocated. The
   figure is kept as the plan states it.
+* Test ``ftl_pick_tags_s1`` fails: with 200 4 KiB Reads offered at once, the FTL
+  holds at most 19 commands, where the specification's command checks take every
+  command while the FTL is enabled and not paused. A Read is taken only when its
+  units can queue for a unit slot, and that queue holds four Reads, so
+  ``s_media_cmd_ready`` stays low with 9 to 15 commands at the FTL. The throughput
+  targets are met with it (``ftl_perf_rand_read_s1`` holds 18), and the
+  specification states no such bound.
 
 Missed targets
 --------------
 
-* Flip-flops outside SRAM macros: 13,109 against the budget of 12,000
+* Flip-flops outside SRAM macros: 13,094 against the budget of 12,000
   (``make ftl-synth``). The largest units are the flash scheduler (its 4-beat
   program data queue is about 1,056 of them), the command front end and host data.
   Cuts proposed by the designers and not made: one read-response register shared
   by the program-data and map paths of the buffer (about 256), each unit step's
   tag and chunk in a register file (about 416), and a shorter read path through
   the buffer's response registers (up to 768).
-* Setup slack after synthesis at 333 MHz: -466.0 ps, total -3,929.9 ps
-  (``make ftl-synth``). Every failing endpoint is a register of the map engine
-  (``u_map.state_reg``, ``kind_reg``, ``ok_reg``) reached from ``rst``, whose input
-  delay counts from the longest slow-corner tree latency of Rottnest-NVMe's layout
-  (250 ps), because both blocks share one constraints file. On the worst path a
-  single INVx1 drives 40 loads with a 2.5 ns slew and takes 1.19 ns, so synthesis
-  left a wide net unbuffered that the layout's repair would buffer, but the FTL has
-  no layout to show it. Paths not from ``rst`` meet the clock. The figure moves by
-  hundreds of picoseconds with unrelated RTL changes, and the command front end's
-  unit pick (``s1_hm_reg`` to ``state_reg``) has failed by up to 143 ps in other
-  builds of nearly the same RTL.
 
 Features not yet built
 ----------------------
@@ -60,8 +56,10 @@ Features not yet built
 * The system test with Rottnest-NVMe is not written.
 * No formal proofs of the FTL and no line or branch coverage of its RTL.
 * No top-level test drives a map memory error or a reset in mid-traffic. The
-  media abort is driven at the top level only by ``ftl_abort_done_s1``, with
-  Reads and 16 KiB Writes in flight and no GC or FUA work under way.
+  media abort is driven at the top level by ``ftl_abort_done_s1``,
+  ``ftl_abort_chunk_*``, ``ftl_abort_late_*`` and ``ftl_abort_random_*``, with
+  Reads, Writes, Flushes and FUA Writes in flight, but none of them makes sure
+  that GC is collecting when the request rises.
 
 Checks not run
 --------------
@@ -119,6 +117,23 @@ Weaknesses
   takes it to mean that a victim is being collected, as the unit plan says.
 * Several unit testbenches were written by their unit's designer; the top-level
   testbench and reference model were written from the specification alone.
+* Setup slack after synthesis moves by up to a few hundred picoseconds from one
+  build to the next with unrelated RTL changes, because synthesis leaves wide nets
+  with slews over the limit (1,022 in the FTL's netlist) and times them as they
+  are. The worst paths now run from ``rst`` through the buffer's bank arbitration
+  (``rnv_ftl_buf_banks``), whose clients' valids and its own open flag carry the
+  reset, into the readies and take enables of host data and of the flash
+  scheduler's read path. They meet the clock with less than 100 ps to spare, and
+  they are the first to check after any change there.
+* The acknowledge of an abort also waits for a stored chunk's unit event
+  (``hin_valid``), because the unit that event creates counts as busy only a cycle
+  later. That hazard was found by reading the RTL, and no test shows it.
+* The media model offers no command at all while a started chunk of a dropped
+  Write is still to come, which is stricter than the specification's rule for
+  that chunk's tag, and it can raise the next abort request before such a chunk
+  has ended, which the specification rules out. The abort rows pass with both.
+* ``ftl_pick_stress_*`` never starts GC, so the unit pick under GC runs only in
+  the random and steady-state rows.
 * M77 is proved equivalent with ``sbu_free`` of the collector compared only in the
   cycles the superblock manager reads it. That the manager reads it nowhere else is
   drawn from the code of ``rnv_ftl_blk`` and is not proved (Equivalent mutants,

@@ -228,6 +228,6 @@ zero-latency flash unless the row says otherwise) by the make target named.
 | 4 KiB random Reads over four times the cache's reach | printed, with the miss rate | 626.2 cycles per completion, 28.4% of lookups miss | `make ftl-test` (`ftl_perf_cache_reach_s1`) |
 | 128 KiB sequential Writes and Reads, host stream | at least 0.8 beat per cycle | 0.97 (H2M), 0.98 (M2H) | `make ftl-test` (`ftl_perf_seq_s1`) |
 | idle Read: map data to flash read, last flash beat to first M2H beat | at most 16 cycles each | 15 and 9 cycles | `make ftl-test` (`ftl_perf_idle_lat_s1`) |
-| flip-flops outside SRAM macros, reference configuration | at most 12,000 | 13,109 (missed, see known issues) | `make ftl-synth` |
-| worst setup slack after synthesis, 333 MHz slow corner | 0 or more | -466.0 ps on paths from `rst` into the map engine (missed, see known issues) | `make ftl-synth` |
+| flip-flops outside SRAM macros, reference configuration | at most 12,000 | 13,094 (missed, see known issues) | `make ftl-synth` |
+| worst setup slack after synthesis, 333 MHz slow corner | 0 or more | +91.3 ps | `make ftl-synth` |
 | steady-state 4 KiB random Writes until every superblock was erased twice | no data lost, free superblocks never below the reserve (3), write amplification printed | no data lost; fewest free superblocks 2 (missed, see known issues); write amplification 2.53 | `make ftl-test` (`ftl_steady_s1`) |
