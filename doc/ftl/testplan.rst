@@ -231,6 +231,24 @@ row                                what it does
                                    Writes' units and those plus the dropped Writes' units, no event
                                    may be logged, and the window is read back. Every trigger must
                                    fire, and every tag must be dropped by at least two aborts.
+``ftl_abort_chunk_s1``, ``_s2``    A 4 KiB Write on a tag that carried a completed Write, with an
+                                   abort in between, takes its first H2M beat two cycles after its
+                                   transfer while the request rises one to three cycles after it. Then
+                                   a sweep of the request from 0 to 23 cycles after a Write's
+                                   transfer, in range and out of range, repeated so every tag used
+                                   meets both epoch parities, and the first command on fresh tags
+                                   aborted at every offset. No done may name a dropped tag, no beat of
+                                   a dropped Write may reach a program, and later commands, an audit,
+                                   CNT_HOST_WRITE and a read-back must all be right.
+``ftl_abort_late_s1``              945 Writes dropped 0 to 8 cycles after their transfer, on tags with
+                                   five histories (a done Write or Read, a Write dropped early or late,
+                                   or none) and 0 to 2 empty aborts before, while the media driver
+                                   holds the first beat of the started chunk 0 to 20 cycles and its
+                                   last beat 150 cycles, so the packet ends after the request falls.
+                                   The test fails unless such packets were seen at every offset from
+                                   1 to 8. No done may name a dropped tag for three times the slowest
+                                   Write afterwards, and the audit, CNT_HOST_WRITE and a read-back
+                                   must be right.
 ``ftl_first_unit_s1``              The first command after bring-up of a 128-unit drive with 4 frames
                                    is a 4 KiB Read of LPN 0, whose segment is NEVER_WRITTEN. It must
                                    return zeros with status 0. A Write of the unit and a Read back
