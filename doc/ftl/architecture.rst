@@ -797,7 +797,11 @@ These connect the command front end, host data and the buffer.
 ``chk`` that names the Write still in the command checks waits until the checks
 hand it on, at most six cycles, because a Flush or FUA Write without room is
 never taken and the hand-on goes ahead of unit finishes. A ``chk`` that names any
-other command still in the checks is answered at once with a sink. Host
+other command still in the checks is answered at once with a sink, and so is
+every ``chk`` taken while ``media_abort_req`` is high. From the request's second
+cycle to the first cycle after it falls, the command front end writes the kind of
+the tag in the checks as none in its context row, so a late packet of a Write
+dropped there is sunk after the request falls. Host
 data takes the slot that the buffer offers on ``hsl`` against one of its
 reservations, writes the packet's beats from beat ``16 x chk_rsp_first`` on, and
 reports the end on ``hin``. A flagged chunk, or one that ended early or late, is
