@@ -45,26 +45,6 @@
     return submit_cmd(c);
   endfunction
 
-  // Wait for every command of the test to be done or dropped, and end the test at once on a hang
-  task automatic abort_random_settle(input int limit);
-    longint unsigned t0;
-    t0 = cycle;
-    while (n_done + u_media.n_dropped < n_submitted && cycle < t0 + limit && u_media.stat_h2m_stalls == 0)
-      @(posedge clk);
-    if (u_media.stat_h2m_stalls > 0) begin
-      fail("H2M stalled, so the test ends");
-      dump_state();
-      report();
-    end
-    if (n_done + u_media.n_dropped < n_submitted) begin
-      fail($sformatf("%0d of %0d commands have no done %0d cycles after the abort",
-                     n_submitted - n_done - u_media.n_dropped, n_submitted, limit));
-      dump_state();
-      report();
-    end
-    wait_cycles(2);
-  endtask
-
   // Check the event log, the status and the host write counter at a quiesce point
   task automatic abort_random_counters(input string where);
     bit [31:0] head;
@@ -109,7 +89,7 @@
       while (u_media.outstanding() >= u_media.tag_pool) @(posedge clk);
       void'(read_lba(longint'(first_lpn + u) << (12 - cfg_lbads), sectors_per_unit() - 1));
     end
-    abort_random_settle(100000);
+    wait_all(100000, 1);
     $display("[%0d] abort_random %s: %0d units read back", cycle, where, count);
   endtask
 
@@ -257,7 +237,7 @@
       for (int t = 0; t < 128; t++) if (u_media.abort_tags[t]) tag_dropped_before[t] = 1;
 
       // Commands after the abort finish, and Reads among them are checked against the logical disk
-      abort_random_settle(100000);
+      wait_all(100000, 1);
       dropped = 0;
       done_ok = 0;
       foreach (cmds[i]) begin

@@ -21,11 +21,19 @@
     $display("[%0d] eight FUA Writes taken, none of their data sent, %0d credits in hand", cycle, u_media.credits);
   endtask
 
-  // Wait for every command, and end the test at once on a hang
-  task automatic wait_all(input int limit);
+  // Wait for every command, and end the test at once on a hang. With stop_on_stall an H2M stall
+  // ends it too, because the stall has already failed it and the wait would only fill the log.
+  task automatic wait_all(input int limit, input bit stop_on_stall = 0);
     longint unsigned t0;
     t0 = cycle;
-    while (n_done + u_media.n_dropped < n_submitted && cycle < t0 + limit) @(posedge clk);
+    while (n_done + u_media.n_dropped < n_submitted && cycle < t0 + limit &&
+           !(stop_on_stall && u_media.stat_h2m_stalls > 0))
+      @(posedge clk);
+    if (stop_on_stall && u_media.stat_h2m_stalls > 0) begin
+      fail("H2M stalled, so the test ends");
+      dump_state();
+      report();
+    end
     if (n_done + u_media.n_dropped < n_submitted) begin
       fail($sformatf("%0d of %0d commands have no done after %0d cycles", n_submitted - n_done - u_media.n_dropped,
                      n_submitted, limit));
