@@ -798,11 +798,17 @@ These connect the command front end, host data and the buffer.
 hand it on, at most six cycles, because a Flush or FUA Write without room is
 never taken and the hand-on goes ahead of unit finishes. A ``chk`` that names any
 other command still in the checks is answered at once with a sink, and so is
-every ``chk`` taken while ``media_abort_req`` is high. From the request's second
-cycle to the first cycle after it falls, the command front end writes the kind of
-the tag in the checks as none in its context row, so a late packet of a Write
-dropped there is sunk after the request falls. Host
-data takes the slot that the buffer offers on ``hsl`` against one of its
+every ``chk`` taken while ``media_abort_req`` is high. After the request falls, a
+late packet of a dropped Write is sunk by its tag's context row. Each row carries a
+one-bit epoch that flips when the request rises, and a chunk is kept only against
+a Write row of the current epoch. A Write still in the checks when the request
+rose, or taken while it is high, never writes its row. From the request's second
+cycle to the first cycle after it falls, the command front end therefore writes the
+kind as none in the row of the last command it took. A second request brings the
+epoch back to the value of a row written before the first, which is why every
+chunk of a dropped tag must end before the next request.
+
+Host data takes the slot that the buffer offers on ``hsl`` against one of its
 reservations, writes the packet's beats from beat ``16 x chk_rsp_first`` on, and
 reports the end on ``hin``. A flagged chunk, or one that ended early or late, is
 released by host data and reported with ``hin_flag``; a sunk packet returns its

@@ -184,16 +184,15 @@ dropped Read, pads every page position a dropped Write holds but has not written
 the map (once the position's merge read or fill has finished), and raises
 ``media_abort_ack``. It takes ``s_axis_h2m`` under the 16-cycle rule before,
 during and after the abort, and discards every packet of a dropped tag. A packet
-names only its tag, so every chunk that the host interface started before the
-request rose must end before the interface offers a command on that tag again,
-and before it raises the next request. From the
-second cycle of the request until it falls, ``s_media_cmd_ready`` is high, and no
-rule that holds it low at other times (ENABLE, PAUSE) applies. A command taken
-while the request is high is dropped with no done, and the acknowledge rises only
-while no command is offered. Units already written to the map stay and are
-programmed. Flash and map operations in flight finish inside the FTL, cut off from
-their tags. Credits are kept. The FTL lowers the acknowledge after the request
-falls.
+names its tag and chunk but not its command, so every chunk of a dropped tag,
+whenever the host interface started it, must end before the interface offers a
+command on that tag again, and before it raises the next request. From the second
+cycle of the request until it falls, ``s_media_cmd_ready`` is high, and no rule
+that holds it low at other times (ENABLE, PAUSE) applies. A command taken while
+the request is high is dropped with no done, and the acknowledge rises only while
+no command is offered. Units already written to the map stay and are programmed.
+Flash and map operations in flight finish inside the FTL, cut off from their
+tags. Credits are kept. The FTL lowers the acknowledge after the request falls.
 
 Flash port
 ----------
