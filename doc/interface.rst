@@ -213,7 +213,10 @@ a packet.
 The block then lowers the request, and the FTL lowers the acknowledge. Dones that
 arrive during the abort are accepted and discarded. Credits are not part of the
 abort. The FTL discards each packet of a dropped tag, whether it carries filler or
-host data, and frees its room.
+host data, and frees its room. Every chunk of a dropped tag, including one whose
+first host read is accepted after the request rose, leaves on ``m_axis_h2m``
+before the block offers a media command on that tag again and before it raises
+the request again.
 
 A media command that was already offered when the request rose stays offered until
 the FTL takes it, because a valid is never withdrawn; the FTL drops it with the

@@ -116,5 +116,11 @@ Test weaknesses
   starts after firmware sees the controller reset. It does not yet check the
   specification's tighter point (nothing new after the cycle in which
   ``media_abort_req`` rises).
+* No top-level check follows, at the media ports, that every chunk of a dropped
+  tag leaves before the tag is offered again and before the next request. Only
+  the bound checkers inside the block state it (``a_clear_drained`` with
+  ``a_idle``). The FTL model would fail a stray packet that follows a new command
+  on its tag, but it passes one that follows the next request, and no test keeps
+  a started chunk pending until CC.EN is set again.
 * Several unit testbenches were written by their unit's designer; the top-level
   testbench and reference model were written from the specification alone.

@@ -142,8 +142,8 @@ Decisions where the specification leaves room
 - A chunk touching a page that answered a read error must carry ``tuser[6]``, and
   no other chunk may, except during a controller reset.
 - An H2M packet may arrive during the abort and until CC.EN is set again, because
-  chunks started before the request still end as packets. The FTL model takes it
-  and counts its credit.
+  every chunk that the block has started still ends as a packet. The FTL model
+  takes it and counts its credit.
 - The FW_IRQ_STATUS value is sampled between the AR handshake and the first
   RVALID cycle, so ``fw_irq`` is compared over that window. A write to
   FW_IRQ_ENABLE, MBX_POP or EVT_POP has taken effect on ``fw_irq`` two cycles
