@@ -128,10 +128,15 @@ Weaknesses
 * The acknowledge of an abort also waits for a stored chunk's unit event
   (``hin_valid``), because the unit that event creates counts as busy only a cycle
   later. That hazard was found by reading the RTL, and no test shows it.
-* The media model offers no command at all while a started chunk of a dropped
-  Write is still to come, which is stricter than the specification's rule for
-  that chunk's tag, and it can raise the next abort request before such a chunk
-  has ended, which the specification rules out. The abort rows pass with both.
+* The media driver offers no command on any tag while a started chunk of a
+  dropped Write is still to come, which is stricter than the specification
+  requires. An abort timed from an H2M beat also counts the beats of such a chunk,
+  so the driver can raise the next request before that chunk has ended, which the
+  specification rules out (seen once in ``ftl_abort_random_s1``, where the FTL held
+  its acknowledge until the chunk ended). The abort rows pass with both.
+* The media driver starts no chunk while the request is high. Such a chunk reaches
+  the FTL only as a packet whose first beat comes during or after the request,
+  which the abort rows do produce from chunks started just before it.
 * ``ftl_pick_stress_*`` never starts GC, so the unit pick under GC runs only in
   the random and steady-state rows.
 * M77 is proved equivalent with ``sbu_free`` of the collector compared only in the
