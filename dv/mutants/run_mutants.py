@@ -27,6 +27,14 @@ TEST_LISTS = ["dv/tests/unit_list.txt", "dv/tests/test_list.txt",
               "dv/ftl/unit_list.txt", "dv/ftl/test_list.txt"]
 
 
+# Blocks whose rows are counted apart: the FTL's units carry the ftl_ prefix
+BLOCKS = ["Rottnest-NVMe", "FTL"]
+
+
+def block_name(row):
+    return "FTL" if row["unit"].startswith("ftl_") else "Rottnest-NVMe"
+
+
 def read_list(path):
     names = {}
     if os.path.exists(path):
@@ -117,11 +125,18 @@ def main():
     root = os.getcwd()
     tests = {row["name"]: row for row in run_tests.read_rows(TEST_LISTS)}
     waived = read_list(args.waivers)
-    if len(waived) > 2:
-        sys.exit("run_mutants: at most two survivors may be waived")
     with open(args.table) as handle:
         table = list(csv.DictReader(handle))
     ids = {row["id"] for row in table}
+
+    # Check the waivers: each must be a row of the table, at most two in each block
+    for name in waived:
+        if name not in ids:
+            sys.exit(f"run_mutants: {args.waivers} names {name}, which is not a row of the table")
+    block_of = {row["id"]: block_name(row) for row in table}
+    for block in BLOCKS:
+        if sum(1 for name in waived if block_of[name] == block) > 2:
+            sys.exit(f"run_mutants: {args.waivers} waives more than two rows of {block}")
 
     # Check the rows left out: each must be a row of the table and give its reason
     left_out = read_list(args.left_out)
@@ -189,20 +204,33 @@ def main():
             return row, ("WAIVED" if row["id"] in waived else "SURVIVED"), reason, seconds
         return row, "killed", reason, seconds
 
-    counts = {"killed": 0, "equivalent": 0, "WAIVED": 0, "SURVIVED": 0, "NO VERDICT": 0}
+    verdicts = ["killed", "equivalent", "WAIVED", "SURVIVED", "NO VERDICT", "LEFT OUT"]
+    counts = {block: dict.fromkeys(verdicts, 0) for block in BLOCKS + ["all"]}
+    for row in skipped:
+        for block in (block_of[row["id"]], "all"):
+            counts[block]["LEFT OUT"] += 1
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, row) for row in rows]
         for future in concurrent.futures.as_completed(futures):
             row, verdict, reason, seconds = future.result()
-            counts[verdict] += 1
+            for block in (block_of[row["id"]], "all"):
+                counts[block][verdict] += 1
             print(f"{row['id']}  {row['unit']:10s} {row['test']:24s} {verdict:10s} {reason}  {seconds:5.1f} s",
                   flush=True)
 
-    not_met = counts["SURVIVED"] + counts["NO VERDICT"] + len(skipped)
-    print(f"run_mutants: {counts['killed']} killed, {counts['equivalent']} proved equivalent, "
-          f"{counts['WAIVED']} waived, {counts['SURVIVED']} survived, {counts['NO VERDICT']} without a verdict, "
-          f"{len(skipped)} left out; {not_met} of {len(selected)} not met")
-    return 0 if counts["SURVIVED"] == 0 and counts["NO VERDICT"] == 0 else 1
+    # Print the counts of each block, then of the whole selection
+    for block in BLOCKS + ["all"]:
+        count = counts[block]
+        total = sum(count.values())
+        if total == 0:
+            continue
+        not_met = count["SURVIVED"] + count["NO VERDICT"] + count["LEFT OUT"]
+        label = "all rows" if block == "all" else block
+        print(f"run_mutants: {label}: {count['killed']} killed, {count['equivalent']} proved equivalent, "
+              f"{count['WAIVED']} waived, {count['SURVIVED']} survived, {count['NO VERDICT']} without a verdict, "
+              f"{count['LEFT OUT']} left out; {not_met} of {total} not met")
+    failed = counts["all"]["SURVIVED"] + counts["all"]["NO VERDICT"]
+    return 0 if failed == 0 else 1
 
 
 if __name__ == "__main__":
