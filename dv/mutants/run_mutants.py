@@ -59,9 +59,11 @@ def make_copy(root, work, row=None):
     path = os.path.join(work, row["file"])
     with open(path) as handle:
         lines = handle.readlines()
-    # Follow the line if edits above it moved it; take the nearest copy
+    # Follow the line if edits above it moved it; take the nearest copy. Runs of spaces
+    # are compared as one, so that realigning a block does not move a row to another copy.
     index = int(row["line"]) - 1
-    matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+    old = " ".join(row["old"].split())
+    matches = [number for number, text in enumerate(lines) if " ".join(text.split()) == old]
     if not matches:
         return "line gone"
     index = min(matches, key=lambda number: abs(number - index))
