@@ -349,7 +349,8 @@ mailbox contents, the admin tag reserve and the busy count from its own model.
 The walker model finds a dispatched command by its CID, so the test does not
 depend on the tracker's tag choice or dispatch order. The bound checker
 (``dv/checkers/rnv_tracker_checker.sv``) carries the handshake, FIFO, allocation,
-reservation, fence order and table collision properties, and for dispatch:
+reservation, fence order and table collision properties, that every error, done,
+firmware post and rejection names a busy tag, and for dispatch:
 no tag in dispatch state, in the mailbox or on ``disp_*`` before the consume that
 covers it, one place per tag, loads only into an empty register and never while
 stopped, at most one listed command out, long lists only with ``prp_slot_free``,

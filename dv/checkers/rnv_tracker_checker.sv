@@ -278,6 +278,12 @@ module rnv_tracker_checker (
     a_err_busy: assert property (@(posedge clk) disable iff (rst)
         (wr_err_valid |-> busy_vec[wr_err_tag]) and (h2m_err_valid |-> busy_vec[h2m_err_tag])
         and (ftl_err_valid |-> busy_vec[ftl_err_tag]));
+    a_done_busy: assert property (@(posedge clk) disable iff (rst)
+        done_valid |-> busy_vec[done_tag]);
+    a_fwpost_busy: assert property (@(posedge clk) disable iff (rst)
+        fwpost_valid |-> busy_vec[fwpost_tag]);
+    a_rej_busy: assert property (@(posedge clk) disable iff (rst)
+        rej_valid |-> busy_vec[rej_tag]);
     a_disp_busy: assert property (@(posedge clk) disable iff (rst)
         disp_valid |-> busy_vec[disp_tag]);
     a_mbx_busy: assert property (@(posedge clk) disable iff (rst)
