@@ -3,10 +3,12 @@
 
 Runs every test that a row of the mutant table names on an unmutated copy of the
 RTL first, then applies each row to a copy of its own and runs the row's test
-against it. A row is killed when its test fails, its cycle watchdog included. A
-build error or a wall-clock time-out is not a kill, and no row is scored against
-a test that fails unmutated. Rows listed in the left-out file are not run and
-count as not met.
+against it. A row is killed when its test fails on a check of the testbench or a
+bound checker, its cycle watchdog included. A build error, a wall-clock time-out,
+a simulator ended by a signal or a failure that no check reported is not a kill,
+and no row is scored against a test that fails unmutated. A survivor counts as
+proved equivalent only when its eqy proof passes in every partition. Rows listed
+in the left-out file are not run and count as not met.
 """
 
 import argparse
@@ -26,6 +28,9 @@ import run_tests  # noqa: E402
 TEST_LISTS = ["dv/tests/unit_list.txt", "dv/tests/test_list.txt",
               "dv/ftl/unit_list.txt", "dv/ftl/test_list.txt"]
 
+
+# A failure message of a testbench, a model or a bound checker, which all live in dv/
+CHECK_LINE = re.compile(r"^(ERROR|FATAL): dv/\S+:\d+")
 
 # Blocks whose rows are counted apart: the FTL's units carry the ftl_ prefix
 BLOCKS = ["Rottnest-NVMe", "FTL"]
@@ -82,31 +87,77 @@ def build_and_run(work, test, build_template, template, timeout):
         last = built.stdout.strip().splitlines()[-1:] or [""]
         return None, "does not build: " + last[0], 0.0
     result = run_tests.run_row(test, template, os.path.join(work, "log"), timeout, cwd=work)
-    _, ok, reason, _, _, seconds, _ = result
+    _, ok, reason, _, failed, seconds, log_path = result
     # Drop the simulator's cache of this copy to keep the disk use of a full run small
     shutil.rmtree(os.path.join(work, "log", test["name"], "cache"), ignore_errors=True)
-    if not ok and reason == "exit code -1":
+    if ok:
+        return ok, reason, seconds
+    if reason == "exit code -1":
         return None, "wall-clock time-out", seconds
-    return ok, reason, seconds
+    if reason.startswith("exit code -"):
+        return None, f"simulator ended by signal ({reason})", seconds
+
+    # Count a failure only when a check of the testbench or a checker reported it
+    with open(log_path, errors="replace") as handle:
+        check_lines = [line.strip() for line in handle if CHECK_LINE.match(line)]
+    if check_lines:
+        return False, check_lines[0][:160], seconds
+    if failed:
+        return False, f"{failed} checks failed", seconds
+    return None, f"test failed with no check reported ({reason})", seconds
 
 
-def prove_equivalent(root, work, row):
-    """Run the row's eqy proof, if it has one, against this mutated copy"""
+def prove_equivalent(root, work, row, timeout):
+    """Run the row's eqy proof, if it has one, against this mutated copy.
+
+    Returns (verdict, reason): True for a proof, False for none, None for a proof
+    that could not be decided.
+    """
     script = os.path.join(root, "dv", "mutants", "equiv", row["id"] + ".eqy")
     if not os.path.exists(script):
-        return False
+        return False, "no proof"
     with open(script) as handle:
-        text = handle.read().replace(f"build/mutants/{row['id']}/rtl/", os.path.join(work, "rtl") + "/")
+        text = handle.read()
+
+    # Refuse a script that would compare the original with itself
+    copy_path = f"build/mutants/{row['id']}/rtl/"
+    if copy_path not in text:
+        return None, f"proof script reads no file from {copy_path}"
+
+    # Refuse a bounded sat strategy deeper than one cycle: its base case is vacuous in
+    # this eqy, so a deeper induction can pass a register that differs
+    for depth in re.findall(r"^\s*depth\s+(\d+)", text, re.MULTILINE):
+        if "use sat" in text and int(depth) > 1:
+            return None, f"proof uses sat at depth {depth}, which can pass a differing register"
+
+    text = text.replace(copy_path, os.path.join(work, "rtl") + "/")
     local = os.path.join(work, row["id"] + ".eqy")
     with open(local, "w") as handle:
         handle.write(text)
+    directory = os.path.join(work, "equiv")
     environment = dict(os.environ, TMPDIR="/tmp")
-    done = subprocess.run(["eqy", "-f", "-j", "4", "-d", os.path.join(work, "equiv"), local], cwd=root,
-                          stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                          errors="replace", env=environment)
+    try:
+        done = subprocess.run(["eqy", "-f", "-j", "4", "-d", directory, local], cwd=root,
+                              stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                              errors="replace", env=environment, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return None, f"proof not finished in {timeout} s"
     with open(os.path.join(work, "equiv.log"), "w") as handle:
         handle.write(done.stdout)
-    return done.returncode == 0 and "DONE (PASS" in done.stdout
+
+    # Count the partitions: every one listed must be proved, and there must be some
+    listed = 0
+    list_path = os.path.join(directory, "partition.list")
+    if os.path.exists(list_path):
+        with open(list_path) as handle:
+            listed = sum(1 for line in handle if line.strip())
+    proved = done.stdout.count("Successfully proved equivalence of partition")
+    unproved = done.stdout.count("Failed to prove equivalence of partition")
+    if done.returncode != 0 or "DONE (PASS" not in done.stdout or unproved:
+        return False, f"proof fails ({unproved} of {listed} partitions not proved)"
+    if listed == 0 or proved != listed:
+        return None, f"proof passes with {proved} of {listed} partitions proved"
+    return True, f"eqy proves all {listed} partitions"
 
 
 def main():
@@ -116,6 +167,7 @@ def main():
     parser.add_argument("--waivers", default="dv/mutants/waivers.txt")
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--proof-timeout", type=int, default=1200)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--only", default="", help="run only the rows whose id matches this pattern")
     args = parser.parse_args()
@@ -201,9 +253,12 @@ def main():
         if ok is None:
             return row, "NO VERDICT", reason, seconds
         if ok:
-            if prove_equivalent(root, work, row):
-                return row, "equivalent", "eqy proof passes", seconds
-            return row, ("WAIVED" if row["id"] in waived else "SURVIVED"), reason, seconds
+            proved, why = prove_equivalent(root, work, row, args.proof_timeout)
+            if proved:
+                return row, "equivalent", why, seconds
+            if proved is None:
+                return row, "NO VERDICT", f"{reason}; {why}", seconds
+            return row, ("WAIVED" if row["id"] in waived else "SURVIVED"), f"{reason}; {why}", seconds
         return row, "killed", reason, seconds
 
     verdicts = ["killed", "equivalent", "WAIVED", "SURVIVED", "NO VERDICT", "LEFT OUT"]
