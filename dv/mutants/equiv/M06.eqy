@@ -10,6 +10,9 @@ read_verilog -I rtl/include rtl/common/rnv_rr_arb.v rtl/rnv_qctx_flags.v rtl/rnv
 read_verilog -lib rtl/common/rnv_ram_sp.v
 prep -top rnv_qctx
 
+# Prove each partition by a one-cycle induction. Every register is matched, so equal
+# state giving equal next state covers all cycles. A deeper sat induction is not used,
+# because its base case is empty in eqy and it can pass a register that differs.
 [strategy sat]
 use sat
-depth 5
+depth 1
