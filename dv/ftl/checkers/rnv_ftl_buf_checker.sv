@@ -144,6 +144,9 @@ module rnv_ftl_buf_checker (
     a_hbr_only :
     assert property (@(posedge clk) disable iff (rst) hbr_rsp_valid |-> $past(hbr_take, 2));
 
+    a_mbuf_only :
+    assert property (@(posedge clk) disable iff (rst) mbuf_rsp_valid |-> $past(mbuf_take && !mbuf_req_write, 2));
+
     // Two ports on one bank never pass in the same cycle
     a_bank_fbw_hbw :
     assert property (@(posedge clk) disable iff (rst)
