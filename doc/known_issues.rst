@@ -38,6 +38,11 @@ Limits of the proofs and models
   posts and resets, and it tries FTL faults only one at a time, at the start of a
   drain.
 * The ring model checks deadlock freedom but not livelock outside its drain mode.
+* M32 (the reset value of the tracker's error vector) is waived, not killed or
+  proved. The value reaches a port only through a done, firmware post or rejection
+  of a tag not taken since the last reset or controller clear, which the interface
+  rules forbid, and eqy cannot assume input rules. The tracker checker asserts
+  those rules in every test (``a_done_busy``, ``a_fwpost_busy``, ``a_rej_busy``).
 
 Design weaknesses
 -----------------
@@ -122,5 +127,10 @@ Test weaknesses
   ``a_idle``). The FTL model would fail a stray packet that follows a new command
   on its tag, but it passes one that follows the next request, and no test keeps
   a started chunk pending until CC.EN is set again.
+* M15 (the reset value of the tracker's table-read response valid) is killed only
+  by bound assertions (``a_reset_quiet``, then ``a_ttr_rsp_due``). Every compare of
+  ``tracker_s1`` passes with it, run by hand without the stop at the hundredth
+  error. Since table reads are answered across a controller clear, that register is
+  cleared by ``rst`` alone, so the fault acts only after ``rst``.
 * Several unit testbenches were written by their unit's designer; the top-level
   testbench and reference model were written from the specification alone.

@@ -143,3 +143,16 @@ Weaknesses
   cycles the superblock manager reads it. That the manager reads it nowhere else is
   drawn from the code of ``rnv_ftl_blk`` and is not proved (Equivalent mutants,
   Reads of sbu_free).
+* ``ftl_lba4k_s1`` never reads the map buffer, because only a map segment loaded
+  from flash and a raw GC operation read it. M58 (the map-buffer response valid
+  held high after reset) is killed there only by the bound assertions
+  ``a_reset_quiet`` and ``a_mbuf_only``. ``ftl_gcop_raw_s1`` and
+  ``ftl_small_cache_s1`` also fail on it through their data compares, run by hand
+  with registers starting at 0.
+* M68 (the reset value of the allocator's done valid) is killed only by bound
+  assertions that fire in every cycle after reset (``a_log_depth`` and
+  ``a_pfail_served``). Every compare of ``ftl_random_s1`` passes with it, run by
+  hand without the stop at the hundredth error.
+* The three rows of ``ftl_cmd`` (M51 to M53) cannot be drawn again from the
+  committed files, because their draw ran on files that differ from the committed
+  ones. The other FTL rows repeat exactly.

@@ -162,7 +162,7 @@ Makefile.
 | netlists equal to the RTL | proved | synthesized and routed both proved (32 s and 28 s) | `make -C syn equiv-synth equiv-route` |
 | synthesized netlist, `four_slot` and reset from X | pass | both pass (1,924 checks in `four_slot`, 405 from X) | `make -C syn netlist-test netlist-check` |
 | completion invariants at 4 CQ slots, 2 SQs, 4 tags | proved | proved unbounded by k-induction (depth 4, 9 and 10) | `make formal` |
-| mutants (45 rows of Rottnest-NVMe, 30 of the FTL) | every one killed, proved equivalent or waived (at most two) | 70 killed, 4 proved equivalent, 1 waived | `make mutants` |
+| mutants (47 rows of Rottnest-NVMe, 31 of the FTL) | every one killed, proved equivalent or waived (at most two in each block) | 72 killed, 5 proved equivalent, 1 waived | `make mutants` |
 | line and branch coverage of the RTL | at least 90% each | 99.2% lines, 99.1% branches, every cover point reached (757 s on 8 cores) | `make coverage` |
 | protocol models | no error within 5 minutes | ring 65 s, completion path 107 s, H2M credits 332,006 states in 8 s (machine shared with other runs); 33 seeded faults found | `make model`, `make -C model mutants` |
 
