@@ -18,6 +18,7 @@ import os
 import re
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
 
@@ -62,19 +63,28 @@ def make_copy(root, work, row=None):
     if row is None:
         return ""
     path = os.path.join(work, row["file"])
-    with open(path) as handle:
+    with open(path, newline="") as handle:
         lines = handle.readlines()
-    # Follow the line if edits above it moved it; take the nearest copy. Runs of spaces
-    # are compared as one, so that realigning a block does not move a row to another copy.
+
+    # Find the row's line, with runs of spaces compared as one. Text found once is
+    # followed wherever edits moved it. Text found more than once must sit on the
+    # row's own line, because another copy may do another job.
     index = int(row["line"]) - 1
     old = " ".join(row["old"].split())
     matches = [number for number, text in enumerate(lines) if " ".join(text.split()) == old]
     if not matches:
         return "line gone"
-    index = min(matches, key=lambda number: abs(number - index))
-    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"] + "\n"
-    with open(path, "w") as handle:
+    if len(matches) == 1:
+        index = matches[0]
+    elif index not in matches:
+        found = ", ".join(str(number + 1) for number in matches)
+        return f"text is on lines {found}, not on line {row['line']}"
+
+    # Replace the text and keep the line's indent and ending
+    body = lines[index].rstrip("\r\n")
+    indent = body[: len(body) - len(body.lstrip())]
+    lines[index] = indent + row["new"] + lines[index][len(body):]
+    with open(path, "w", newline="") as handle:
         handle.writelines(lines)
     return ""
 
@@ -92,19 +102,58 @@ def build_and_run(work, test, build_template, template, timeout):
     shutil.rmtree(os.path.join(work, "log", test["name"], "cache"), ignore_errors=True)
     if ok:
         return ok, reason, seconds
-    if reason == "exit code -1":
+    with open(log_path, errors="replace") as handle:
+        log = handle.read()
+    if reason == "exit code -1" and "wall-clock limit" in log:
         return None, "wall-clock time-out", seconds
     if reason.startswith("exit code -"):
         return None, f"simulator ended by signal ({reason})", seconds
 
     # Count a failure only when a check of the testbench or a checker reported it
-    with open(log_path, errors="replace") as handle:
-        check_lines = [line.strip() for line in handle if CHECK_LINE.match(line)]
+    check_lines = [line.strip() for line in log.splitlines() if CHECK_LINE.match(line)]
     if check_lines:
         return False, check_lines[0][:160], seconds
     if failed:
         return False, f"{failed} checks failed", seconds
     return None, f"test failed with no check reported ({reason})", seconds
+
+
+def script_sections(text):
+    """Split an eqy script into its sections: a list of (header, lines)"""
+    sections = []
+    for line in text.splitlines():
+        stripped = line.strip()
+        if not stripped or stripped.startswith("#"):
+            continue
+        if stripped.startswith("[") and stripped.endswith("]"):
+            sections.append((" ".join(stripped[1:-1].split()), []))
+        elif sections:
+            sections[-1][1].append(" ".join(stripped.split()))
+    return sections
+
+
+def check_script(text, row):
+    """Return why a proof script cannot prove the row, or an empty string"""
+    sections = script_sections(text)
+    gold = [line for header, lines in sections if header == "gold" for line in lines]
+    gate = [line for header, lines in sections if header == "gate" for line in lines]
+    copy_file = f"build/mutants/{row['id']}/{row['file']}"
+
+    # Read the original on the gold side and the mutated file on the gate side
+    if any("build/mutants/" in line for line in gold):
+        return "proof reads a mutated copy on the gold side"
+    if not any(copy_file in line.split() for line in gate if line.startswith("read_verilog")):
+        return f"proof does not read {copy_file} on the gate side"
+
+    # Refuse a sat strategy without depth 1: its base case is empty in eqy, so a
+    # deeper induction (5 when no depth is given) can pass a register that differs
+    strategies = [lines for header, lines in sections if header.split()[0] == "strategy"]
+    if not strategies:
+        return "proof has no strategy"
+    for lines in strategies:
+        if "use sat" in lines and [line for line in lines if line.startswith("depth")] != ["depth 1"]:
+            return "proof uses a sat strategy without depth 1, which can pass a differing register"
+    return ""
 
 
 def prove_equivalent(root, work, row, timeout):
@@ -118,17 +167,10 @@ def prove_equivalent(root, work, row, timeout):
         return False, "no proof"
     with open(script) as handle:
         text = handle.read()
-
-    # Refuse a script that would compare the original with itself
+    problem = check_script(text, row)
+    if problem:
+        return None, problem
     copy_path = f"build/mutants/{row['id']}/rtl/"
-    if copy_path not in text:
-        return None, f"proof script reads no file from {copy_path}"
-
-    # Refuse a bounded sat strategy deeper than one cycle: its base case is vacuous in
-    # this eqy, so a deeper induction can pass a register that differs
-    for depth in re.findall(r"^\s*depth\s+(\d+)", text, re.MULTILINE):
-        if "use sat" in text and int(depth) > 1:
-            return None, f"proof uses sat at depth {depth}, which can pass a differing register"
 
     text = text.replace(copy_path, os.path.join(work, "rtl") + "/")
     local = os.path.join(work, row["id"] + ".eqy")
@@ -136,12 +178,17 @@ def prove_equivalent(root, work, row, timeout):
         handle.write(text)
     directory = os.path.join(work, "equiv")
     environment = dict(os.environ, TMPDIR="/tmp")
+    # Run eqy in a session of its own, so that a time-out stops its solvers too
+    process = subprocess.Popen(["eqy", "-f", "-j", "4", "-d", directory, local], cwd=root,
+                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                               errors="replace", env=environment, start_new_session=True)
     try:
-        done = subprocess.run(["eqy", "-f", "-j", "4", "-d", directory, local], cwd=root,
-                              stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                              errors="replace", env=environment, timeout=timeout)
+        output, _ = process.communicate(timeout=timeout)
     except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
         return None, f"proof not finished in {timeout} s"
+    done = subprocess.CompletedProcess(process.args, process.returncode, output)
     with open(os.path.join(work, "equiv.log"), "w") as handle:
         handle.write(done.stdout)
 
@@ -183,10 +230,13 @@ def main():
         table = list(csv.DictReader(handle))
     ids = {row["id"] for row in table}
 
-    # Check the waivers: each must be a row of the table, at most two in each block
-    for name in waived:
+    # Check the waivers: each must be a row of the table with its reason, at most two
+    # in each block
+    for name, reason in waived.items():
         if name not in ids:
             sys.exit(f"run_mutants: {args.waivers} names {name}, which is not a row of the table")
+        if not reason:
+            sys.exit(f"run_mutants: {args.waivers} gives no reason for {name}")
     block_of = {row["id"]: block_name(row) for row in table}
     for block in BLOCKS:
         if sum(1 for name in waived if block_of[name] == block) > 2:
@@ -259,6 +309,8 @@ def main():
             if proved is None:
                 return row, "NO VERDICT", f"{reason}; {why}", seconds
             return row, ("WAIVED" if row["id"] in waived else "SURVIVED"), f"{reason}; {why}", seconds
+        if row["id"] in waived:
+            reason += f"; killed although {args.waivers} waives it"
         return row, "killed", reason, seconds
 
     verdicts = ["killed", "equivalent", "WAIVED", "SURVIVED", "NO VERDICT", "LEFT OUT"]
@@ -286,8 +338,8 @@ def main():
         print(f"run_mutants: {label}: {count['killed']} killed, {count['equivalent']} proved equivalent, "
               f"{count['WAIVED']} waived, {count['SURVIVED']} survived, {count['NO VERDICT']} without a verdict, "
               f"{count['LEFT OUT']} left out; {not_met} of {total} not met")
-    failed = counts["all"]["SURVIVED"] + counts["all"]["NO VERDICT"]
-    return 0 if failed == 0 else 1
+    count = counts["all"]
+    return 0 if count["SURVIVED"] + count["NO VERDICT"] + count["LEFT OUT"] == 0 else 1
 
 
 if __name__ == "__main__":
