@@ -139,10 +139,10 @@ Weaknesses
   which the abort rows do produce from chunks started just before it.
 * ``ftl_pick_stress_*`` never starts GC, so the unit pick under GC runs only in
   the random and steady-state rows.
-* M77 is proved equivalent with ``sbu_free`` of the collector compared only in the
-  cycles the superblock manager reads it. That the manager reads it nowhere else is
-  drawn from the code of ``rnv_ftl_blk`` and is not proved (Equivalent mutants,
-  Reads of sbu_free).
+* The proof of M77 sees the superblock manager's RAMs through a proof-only model
+  that shows the address only on an access and the write data only on a write. That
+  the RAM uses nothing else is read from the wrapper and its macro models and is
+  not checked by the proof (Equivalent mutants, Single-port RAM model).
 * ``ftl_lba4k_s1`` never reads the map buffer, because only a map segment loaded
   from flash and a raw GC operation read it. M58 (the map-buffer response valid
   held high after reset) is killed there only by the bound assertions
